@@ -1,0 +1,393 @@
+===========================
+Rockport-TM Interface
+===========================
+
+1 Overview
+==========
+
+Rockport-TM (top module ``rp_tm``) is a shared-buffer traffic manager that
+handles cell pointers and packet descriptors. The packet buffer, the MACs and
+the ingress pipeline sit outside the block. The ingress writer offers each
+packet on ``s_enq`` and writes its payload at the cell pointers granted on
+``m_grant``. The egress reader reads payload at the pointers presented on
+``m_deq``. Every port is synchronous to ``clk``, and the block has one
+synchronous active-low reset, ``rst_n``.
+
+2 Parameters and Builds
+=======================
+
+The builds differ only in the top-level parameters below. Build A is the
+default.
+
+.. table:: Top-level parameters
+
+   =================  =======  =======  =======  ==============================
+   Parameter          Build A  Build B  Formal   Meaning
+   =================  =======  =======  =======  ==============================
+   NUM_PORTS          18       4        4        Egress and ingress ports
+   QUEUES_PER_PORT    8        16       2        Egress queues per port
+   CLASS_GROUPS       4        4        1        DRR class groups per port
+   NUM_CELLS          16384    16384    32       Buffer cells of 256 bytes
+   COPY_ENTRIES       4096     4096     8        Multicast copy entries
+   BUILD              0        1        2        Selects reset contents
+   =================  =======  =======  =======  ==============================
+
+Derived widths used in the tables below are listed in the next table. They
+come from ``rtl/rp_tm_params.vh``.
+
+.. table:: Derived widths
+
+   ========  =====================================  =======  =======  ======
+   Name      Definition                             Build A  Build B  Formal
+   ========  =====================================  =======  =======  ======
+   PORT_W    clog2(NUM_PORTS)                       5        2        2
+   DEST_W    2 ** PORT_W                            32       4        4
+   QID_W     clog2(QUEUES_PER_PORT)                 3        4        1
+   GQ_W      clog2(NUM_PORTS * QUEUES_PER_PORT)     8        6        3
+   CELL_W    clog2(NUM_CELLS)                       14       14       5
+   COPY_W    clog2(COPY_ENTRIES)                    12       12       3
+   ID_W      max(CELL_W, COPY_W)                    14       14       5
+   QD_W      ID_W + PORT_W + 19                     38       35       26
+   ========  =====================================  =======  =======  ======
+
+Queue q of port p has the global queue index p * QUEUES_PER_PORT + q. Queue q
+is in class group q / (QUEUES_PER_PORT / CLASS_GROUPS). The highest-numbered
+queue of every port (``NC_QUEUE``) is the network-control queue.
+
+3 Top-Level Ports
+=================
+
+3.1 Clock and reset
+-------------------
+
+.. table:: Clock and reset
+
+   ======  =====  ===  =================================================
+   Signal  Width  Dir  Description
+   ======  =====  ===  =================================================
+   clk     1      in   Clock, 384 MHz nominal
+   rst_n   1      in   Synchronous reset, active low
+   ======  =====  ===  =================================================
+
+3.2 Enqueue request
+-------------------
+
+One transfer on ``s_enq`` offers one packet. The request is taken in the cycle
+where ``s_enq_valid`` and ``s_enq_ready`` are both high.
+
+.. table:: s_enq
+
+   ================  ======================  ===  =============================================
+   Signal            Width                   Dir  Description
+   ================  ======================  ===  =============================================
+   s_enq_valid       1                       in   Request valid
+   s_enq_ready       1                       out  Request accepted when valid is also high
+   s_enq_length      14                      in   Packet length in bytes, 1 to 9,216
+   s_enq_port        PORT_W                  in   Ingress port
+   s_enq_prio        3                       in   Priority, 0 to 7
+   s_enq_dest        DEST_W                  in   Destination port bitmap
+   s_enq_queue       4                       in   Queue index within every destination port
+   ================  ======================  ===  =============================================
+
+Every request is accepted and answered on ``m_grant`` in request order. A
+request is malformed when its length is 0 or above 9,216, its port is
+``NUM_PORTS`` or above, its queue index is ``QUEUES_PER_PORT`` or above, or its
+bitmap is empty after the bits at and above ``NUM_PORTS`` are removed. A
+malformed request gets one drop beat and increments the malformed-drop counter.
+Bits of ``s_enq_dest`` at and above ``NUM_PORTS`` are ignored in a request that
+is otherwise well formed.
+
+3.3 Cell grants
+---------------
+
+``m_grant`` answers each request in order. An admitted packet of L bytes gets
+ceil(L / 256) beats, one per cell, each carrying the pointer at which the
+ingress writer stores that cell. A dropped packet gets exactly one beat with
+``m_grant_drop``, ``m_grant_first`` and ``m_grant_last`` high; its pointer field
+is meaningless.
+
+.. table:: m_grant
+
+   ================  ======  ===  ===================================================
+   Signal            Width   Dir  Description
+   ================  ======  ===  ===================================================
+   m_grant_valid     1       out  Beat valid
+   m_grant_ready     1       in   Beat taken when valid is also high
+   m_grant_cell      CELL_W  out  Cell pointer
+   m_grant_first     1       out  First beat of the packet
+   m_grant_last      1       out  Last beat of the packet
+   m_grant_drop      1       out  The packet was dropped (single beat)
+   ================  ======  ===  ===================================================
+
+The ingress writer writes a cell's payload in the cycle its grant handshake
+completes. A granted pointer appears on ``m_deq`` only in a later cycle. A
+packet joins its queues only after its last grant. The block can grant one cell
+per cycle.
+
+3.4 Cell dequeue
+----------------
+
+``m_deq`` presents one cell per transfer. The egress reader reads the cell's
+payload in the cycle the handshake completes, and from the next cycle the block
+may grant that pointer again.
+
+.. table:: m_deq
+
+   ================  ======  ===  =========================================================
+   Signal            Width   Dir  Description
+   ================  ======  ===  =========================================================
+   m_deq_valid       1       out  Cell valid
+   m_deq_ready       1       in   Cell taken when valid is also high
+   m_deq_cell        CELL_W  out  Cell pointer
+   m_deq_port        PORT_W  out  Egress port
+   m_deq_queue       QID_W   out  Queue index within the egress port
+   m_deq_first       1       out  First cell of the packet
+   m_deq_last        1       out  Last cell of the packet
+   m_deq_bytes       9       out  Valid bytes in the cell, 1 to 256
+   m_deq_mark        1       out  ECN congestion mark, valid on the first cell
+   ================  ======  ===  =========================================================
+
+Cells of one packet leave in order, and the cells of two packets of one port
+never interleave. Cells of different ports interleave freely. Every cell of a
+packet except the last carries 256 bytes. A port sends a cell only when it holds
+a credit, and every cell takes one credit.
+
+3.5 Credits and flow control
+----------------------------
+
+.. table:: Credits, pause and XOFF
+
+   ==============  ===================  ===  ================================================
+   Signal          Width                Dir  Description
+   ==============  ===================  ===  ================================================
+   credit_return   NUM_PORTS            in   Pulse: the MAC of port p returns one cell credit
+   pause_rx        NUM_PORTS * 8        in   Level: port p has received pause on priority i
+   xoff_tx         NUM_PORTS * 8        out  Level: the MAC of port p must send pause on i
+   stat_sched_eval 1                    out  The scheduler evaluates a port this cycle
+   ==============  ===================  ===  ================================================
+
+Bit p * 8 + i of ``pause_rx`` and ``xoff_tx`` belongs to port p and priority
+i. Each port starts with ``CREDITS_PER_PORT`` credits (16), the depth of the
+MAC's cell FIFO. A credit pulse on a port that already holds 16 credits is
+discarded and sets the port's sticky credit-overflow flag. A MAC honours
+``xoff_tx`` by stopping its link peer. The block stops a queue whose
+``pause_rx`` bit is high, unless the queue is in drop mode. ``stat_sched_eval``
+is high in every cycle in which the scheduler's first stage evaluates a port.
+It exists for the low-power measurements.
+
+3.6 Register bus
+----------------
+
+The register port is an APB4 slave on ``clk`` and ``rst_n``. The register map
+is in section 8.
+
+.. table:: s_apb
+
+   ===============  =====  ===  ==========================================
+   Signal           Width  Dir  Description
+   ===============  =====  ===  ==========================================
+   s_apb_psel       1      in   Select
+   s_apb_penable    1      in   Access phase
+   s_apb_pwrite     1      in   Write
+   s_apb_paddr      16     in   Byte address, bits [1:0] ignored
+   s_apb_pwdata     32     in   Write data
+   s_apb_pstrb      4      in   Write byte strobes
+   s_apb_pprot      3      in   Protection type
+   s_apb_prdata     32     out  Read data
+   s_apb_pready     1      out  Transfer done
+   s_apb_pslverr    1      out  Transfer error
+   ===============  =====  ===  ==========================================
+
+4 Handshakes and Reset
+======================
+
+On every valid/ready port a source holds its payload stable and keeps valid
+high until the transfer completes. Ready may depend on valid in the same cycle,
+and valid never depends on ready.
+
+While ``rst_n`` is low, ``s_enq_ready``, ``m_grant_valid``, ``m_deq_valid``,
+every bit of ``xoff_tx``, ``stat_sched_eval`` and ``s_apb_pready`` are low, and
+no port accepts a transfer. A reset in mid-traffic discards every packet in the
+block, every pointer granted or queued, all accounting and every counter, and
+returns every register to its reset value. The ingress writer, the egress reader
+and the MACs must drop their own state with it. In the first cycle after
+``rst_n`` rises the block can accept a request on ``s_enq`` and an APB access,
+and the free list hands out pointers that were never used before.
+
+5 Meeting Rules
+===============
+
+The outcome of two events that meet on one resource in the same or adjacent
+cycles is fixed by the rules below.
+
+.. table:: Events on one resource
+
+   =====================================================  =================================================================
+   Events                                                 Outcome
+   =====================================================  =================================================================
+   Append and pick on one queue in one cycle              The pick takes the head present before the append. An append to
+                                                          an empty queue is visible to a pick from the next cycle.
+   Append to a queue whose only entry is being picked     The appended entry becomes the head. It is picked after the
+                                                          picked entry, in s_enq order.
+   Release and grant of one pointer in one cycle          A pointer freed by an m_deq handshake in cycle t can be granted
+                                                          from cycle t + 1, never in cycle t.
+   Enqueue and release with an empty free list            Grants wait. The released pointer is granted from the next cycle.
+   APB write and hardware increment of one counter        The hardware increment is lost only if the write clears the
+                                                          counter in the same cycle. A read returns the value before
+                                                          that cycle's increment.
+   APB write of a quantum and a round boundary            The shadow value is copied at the first boundary after the apply
+                                                          bit is set. A write after the apply bit is set may or may not be
+                                                          in that copy, so software writes every quantum before applying.
+   Two releases to one ingress group in one cycle         Both are applied.
+   =====================================================  =================================================================
+
+6 Internal Channels
+===================
+
+The units exchange the channels below. Each has at most one transfer per cycle.
+A valid/ready channel follows the rules of section 4. A valid-only channel has
+no ready, and its sink takes every transfer. A read channel returns its data
+exactly the stated number of cycles after the request handshake, in request
+order, with a response valid pulse.
+
+6.1 Enqueue path
+----------------
+
+.. table:: Enqueue path channels
+
+   ===================  ==================  ============  ==============================================================
+   Channel              From, to            Kind          Signals
+   ===================  ==================  ============  ==============================================================
+   Decision             admit, bufmgr       valid/ready   dec_drop, dec_ncells[5:0], dec_len[13:0], dec_port, dec_pg[2:0],
+                                                          dec_dest[NUM_PORTS], dec_mark[NUM_PORTS], dec_queue[QID_W]
+   Completed packet     bufmgr, mcast       valid/ready   pkt_id[CELL_W], pkt_last[CELL_W], pkt_len, pkt_port, pkt_pg,
+                                                          pkt_dest[NUM_PORTS], pkt_mark[NUM_PORTS], pkt_queue[QID_W]
+   Append               mcast, qmgr         valid/ready   app_queue[GQ_W], app_qd[QD_W], app_tail[ID_W]
+   Descriptor write     mcast, bufmgr       valid/ready   dsc_id[CELL_W], dsc_count[PORT_W+1], dsc_len, dsc_port, dsc_pg
+   Tail link write      qmgr, bufmgr        valid/ready   ltw_cell[CELL_W], ltw_qd[QD_W]
+   Copy link write      qmgr, mcast         valid/ready   ctw_copy[COPY_W], ctw_qd[QD_W]
+   ===================  ==================  ============  ==============================================================
+
+A decision with ``dec_drop`` high becomes one drop beat on ``m_grant`` and
+goes no further. ``dec_dest`` is the admitted subset of the destinations, and
+``dec_mark`` the subset to be marked. ``pkt_id`` is the first cell and
+``pkt_last`` the last cell of the packet. ``app_tail`` is the last cell of a
+unicast entry or the copy index of a copy entry, and becomes the queue's tail
+link address. A tail link write stores the QD of a newly appended entry into
+the link word of the previous tail's last cell.
+
+6.2 Dequeue path
+----------------
+
+.. table:: Dequeue path channels
+
+   ===================  ==================  ============  ==============================================================
+   Channel              From, to            Kind          Signals
+   ===================  ==================  ============  ==============================================================
+   Pick                 sched, qmgr, pfcwd  valid-only    pick_queue[GQ_W]
+   Packet start         qmgr, deq           valid-only    ps_queue[GQ_W], ps_qd[QD_W], ps_need_succ
+   Head advance         deq, qmgr           valid-only    ha_queue[GQ_W], ha_qd[QD_W]
+   Link prefetch        qmgr, bufmgr        read, 2       lpf_cell[CELL_W]; response lpf_rsp_data[QD_W]
+   Copy prefetch        qmgr, mcast         read, 2       cpf_copy[COPY_W]; response cpf_rsp_qd[QD_W]
+   Link read            deq, bufmgr         read, 2       lrd_cell[CELL_W]; response lrd_rsp_data[QD_W]
+   Copy read            deq, mcast          read, 2       crd_copy[COPY_W]; response crd_rsp_id[CELL_W], crd_rsp_qd[QD_W]
+   Cell free            deq, bufmgr         valid-only    cfree_cell[CELL_W]
+   Copy free            deq, mcast          valid-only    cpfree_copy[COPY_W]
+   Count decrement      deq, bufmgr         valid/ready   rdec_id[CELL_W]
+   ===================  ==================  ============  ==============================================================
+
+A pick in cycle t reaches rp_qmgr and rp_pfcwd in cycle t. rp_qmgr pops the
+head in that cycle and presents the packet start in cycle t + 1. The scheduler
+only picks a queue whose head is valid, and only for a port with a free packet
+context in rp_deq.
+
+``ps_need_succ`` is high when the queue still holds entries after the pop and
+its next QD was not known at the pop. rp_deq then delivers the successor QD by
+a head advance, read from the link word of the packet's last cell (unicast) or
+from the copy link RAM (copy). With ``ps_need_succ`` low rp_deq sends no head
+advance.
+
+A read channel's response comes exactly two cycles after the request handshake.
+A read returns the last value written by any write whose handshake completed in
+an earlier cycle. A cell is freed in the same cycle as, or after, the granted
+link read of that cell, never before. rp_deq sends a cell on ``m_deq`` only
+after the link read that the cell needs has been granted.
+
+6.3 Releases, flush and status
+------------------------------
+
+.. table:: Release, flush and status channels
+
+   ===================  ==================  ============  ==============================================================
+   Channel              From, to            Kind          Signals
+   ===================  ==================  ============  ==============================================================
+   Ingress release D    deq, admit          valid-only    ird_port, ird_pg[2:0], ird_cells[5:0]
+   Ingress release W    bufmgr, admit       valid-only    irw_port, irw_pg[2:0], irw_cells[5:0]
+   Egress release P     qmgr, admit         valid-only    erp_queue[GQ_W], erp_cells[5:0]
+   Egress release F     qmgr, admit         valid-only    erf_queue[GQ_W], erf_cells[CNT_W]
+   Copy release         mcast, admit        valid-only    cprel_count[1:0]
+   Detached list        qmgr, bufmgr        valid/ready   det_qd[QD_W], det_count[CNT_W]
+   Queue status         qmgr, sched         level         q_head_valid, q_nonempty, q_inflight, q_head_len
+   Flush status         qmgr, pfcwd         level         q_flush_pending
+   Port status          deq, sched          level         port_ctx_one, port_ctx_two, port_credit
+   Pause status         pfcwd, sched        level         q_paused, q_dropmode
+   XOFF mask            pfcwd, top          level         xoff_block[NUM_PORTS * 8]
+   Drop mode            pfcwd, qmgr, admit  level         q_dropmode
+   ===================  ==================  ============  ==============================================================
+
+The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
+queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are
+``NUM_PORTS`` bits wide. Every status vector is a register output.
+
+.. table:: Status meanings
+
+   ===============  ==============================================================================
+   Signal           High when
+   ===============  ==============================================================================
+   q_head_valid     The queue's head QD is valid and the queue is not flush-pending
+   q_nonempty       The queue holds an entry, or is in flight
+   q_inflight       The head was popped and its successor is awaited
+   q_head_len       Length in bytes of the head packet (meaningful with q_head_valid)
+   q_flush_pending  The queue is in drop mode and its list has not yet been detached
+   port_ctx_one     rp_deq has at least one free packet context for the port
+   port_ctx_two     rp_deq has both packet contexts of the port free
+   port_credit      The port holds at least one credit
+   q_paused         pause_rx of the queue's port and priority is high, or sticky, and the queue
+                    is not in drop mode
+   q_dropmode       The queue is in drop mode
+   ===============  ==============================================================================
+
+Queue status reflects every pick and append accepted up to the previous cycle.
+Port status reflects every packet start accepted up to the previous cycle, so a
+pick in cycle t is seen in port status from cycle t + 2. The scheduler accounts
+for its own picks in flight.
+
+6.4 Configuration and events
+----------------------------
+
+rp_csr drives the configuration of every unit as flat register outputs and
+counts the event pulses below. Every event vector is one bit per queue or port
+and every bit is one count.
+
+.. table:: Event pulses
+
+   ====================  ==================  ========================================
+   Event                 Source              Counted as
+   ====================  ==================  ========================================
+   evt_q_drop            admit, qmgr         Drop per queue
+   evt_q_mark            admit               ECN mark per queue
+   evt_malformed         admit               Malformed drop
+   evt_lossless_drop     admit               Lossless drop
+   evt_copy_drop         admit               Copy-pool drop
+   evt_q_storm           pfcwd               Storm per queue
+   evt_q_restore         pfcwd               Restore per queue
+   evt_credit_overflow   deq                 Sticky credit overflow per port
+   ====================  ==================  ========================================
+
+7 Observation for Tests
+=======================
+
+The simulation models of the RAM macros count every cycle in which a macro's
+chip enable is high, in the SystemVerilog package ``rp_sim_stats``
+(``ram_enables``, a 64-bit count). The testbench reads this count and
+``stat_sched_eval`` for the low-power measurements.

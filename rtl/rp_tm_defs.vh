@@ -1,0 +1,64 @@
+// ============================================================================
+// rp_tm_defs.vh : fixed field widths and constants
+// ============================================================================
+`ifndef RP_TM_DEFS_VH
+`define RP_TM_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Packet and cell geometry
+// ----------------------------------------------------------------------------
+`define RP_CELL_BYTES        256
+`define RP_CELL_SHIFT        8
+`define RP_MAX_LEN           9216
+`define RP_MAX_CELLS         36
+`define RP_LEN_W             14
+`define RP_NCELL_W           6
+`define RP_BYTES_W           9
+
+// ----------------------------------------------------------------------------
+// Priorities and request fields
+// ----------------------------------------------------------------------------
+`define RP_NUM_PRIO          8
+`define RP_PRIO_W            3
+`define RP_PG_W              3
+`define RP_QUEUE_IN_W        4
+
+// ----------------------------------------------------------------------------
+// Scheduler and admission configuration
+// ----------------------------------------------------------------------------
+`define RP_CAL_SLOTS         64
+`define RP_CAL_W             6
+`define RP_QUANTUM_W         17
+`define RP_DEFICIT_W         19
+`define RP_ALPHA_W           3
+`define RP_NUM_PROFILES      4
+`define RP_PROF_W            2
+`define RP_CREDIT_W          6
+`define RP_CREDITS_PER_PORT  16
+
+// ----------------------------------------------------------------------------
+// Watchdog
+// ----------------------------------------------------------------------------
+`define RP_WD_TIME_W         16
+`define RP_WD_BASE_W         16
+
+// ----------------------------------------------------------------------------
+// Storage latencies
+// ----------------------------------------------------------------------------
+`define RP_LINK_RD_LAT       2
+`define RP_COPY_RD_LAT       2
+
+// ----------------------------------------------------------------------------
+// Register bus
+// ----------------------------------------------------------------------------
+`define RP_APB_ADDR_W        16
+`define RP_APB_DATA_W        32
+
+// ----------------------------------------------------------------------------
+// Builds
+// ----------------------------------------------------------------------------
+`define RP_BUILD_A           0
+`define RP_BUILD_B           1
+`define RP_BUILD_FORMAL      2
+
+`endif
