@@ -333,6 +333,8 @@ after the link read that the cell needs has been granted.
    Pause status         pfcwd, sched        level         q_paused, q_dropmode
    XOFF mask            pfcwd, top          level         xoff_block[NUM_PORTS * 8]
    Drop mode            pfcwd, qmgr, admit  level         q_dropmode
+   Pool status          admit, csr          level         stat_shared_used[CNT_W]
+   Buffer status        bufmgr, csr         level         stat_free_cells[CNT_W]
    ===================  ==================  ============  ==============================================================
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global

@@ -11,251 +11,253 @@ module rp_tm #(
     parameter COPY_ENTRIES    = 4096,
     parameter BUILD           = `RP_BUILD_A
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // enqueue requests
-    input  wire                                s_enq_valid,
-    output wire                                s_enq_ready,
-    input  wire [`RP_LEN_W-1:0]                s_enq_length,
-    input  wire [$clog2(NUM_PORTS)-1:0]        s_enq_port,
-    input  wire [`RP_PRIO_W-1:0]               s_enq_prio,
-    input  wire [(1<<$clog2(NUM_PORTS))-1:0]   s_enq_dest,
-    input  wire [`RP_QUEUE_IN_W-1:0]           s_enq_queue,
+    input  wire                              s_enq_valid,
+    output wire                              s_enq_ready,
+    input  wire [             `RP_LEN_W-1:0] s_enq_length,
+    input  wire [     $clog2(NUM_PORTS)-1:0] s_enq_port,
+    input  wire [            `RP_PRIO_W-1:0] s_enq_prio,
+    input  wire [(1<<$clog2(NUM_PORTS))-1:0] s_enq_dest,
+    input  wire [        `RP_QUEUE_IN_W-1:0] s_enq_queue,
 
     // cell grants
-    output wire                                m_grant_valid,
-    input  wire                                m_grant_ready,
-    output wire [$clog2(NUM_CELLS)-1:0]        m_grant_cell,
-    output wire                                m_grant_first,
-    output wire                                m_grant_last,
-    output wire                                m_grant_drop,
+    output wire                         m_grant_valid,
+    input  wire                         m_grant_ready,
+    output wire [$clog2(NUM_CELLS)-1:0] m_grant_cell,
+    output wire                         m_grant_first,
+    output wire                         m_grant_last,
+    output wire                         m_grant_drop,
 
     // cell dequeue
-    output wire                                m_deq_valid,
-    input  wire                                m_deq_ready,
-    output wire [$clog2(NUM_CELLS)-1:0]        m_deq_cell,
-    output wire [$clog2(NUM_PORTS)-1:0]        m_deq_port,
-    output wire [$clog2(QUEUES_PER_PORT)-1:0]  m_deq_queue,
-    output wire                                m_deq_first,
-    output wire                                m_deq_last,
-    output wire [`RP_BYTES_W-1:0]              m_deq_bytes,
-    output wire                                m_deq_mark,
+    output wire                               m_deq_valid,
+    input  wire                               m_deq_ready,
+    output wire [      $clog2(NUM_CELLS)-1:0] m_deq_cell,
+    output wire [      $clog2(NUM_PORTS)-1:0] m_deq_port,
+    output wire [$clog2(QUEUES_PER_PORT)-1:0] m_deq_queue,
+    output wire                               m_deq_first,
+    output wire                               m_deq_last,
+    output wire [            `RP_BYTES_W-1:0] m_deq_bytes,
+    output wire                               m_deq_mark,
 
     // credits and flow control
-    input  wire [NUM_PORTS-1:0]                credit_return,
-    input  wire [NUM_PORTS*`RP_NUM_PRIO-1:0]   pause_rx,
-    output wire [NUM_PORTS*`RP_NUM_PRIO-1:0]   xoff_tx,
-    output wire                                stat_sched_eval,
+    input  wire [             NUM_PORTS-1:0] credit_return,
+    input  wire [NUM_PORTS*`RP_NUM_PRIO-1:0] pause_rx,
+    output wire [NUM_PORTS*`RP_NUM_PRIO-1:0] xoff_tx,
+    output wire                              stat_sched_eval,
 
     // register bus
-    input  wire                                s_apb_psel,
-    input  wire                                s_apb_penable,
-    input  wire                                s_apb_pwrite,
-    input  wire [`RP_APB_ADDR_W-1:0]           s_apb_paddr,
-    input  wire [`RP_APB_DATA_W-1:0]           s_apb_pwdata,
-    input  wire [3:0]                          s_apb_pstrb,
-    input  wire [2:0]                          s_apb_pprot,
-    output wire [`RP_APB_DATA_W-1:0]           s_apb_prdata,
-    output wire                                s_apb_pready,
-    output wire                                s_apb_pslverr
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`RP_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`RP_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [`RP_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr
 );
 
-`include "rp_tm_params.vh"
+  `include "rp_tm_params.vh"
 
   // ==========================================================================
   // Configuration and events
   // ==========================================================================
-  wire [`RP_NUM_PRIO-1:0]                       cfg_lossless_mask;
-  wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0]         cfg_prio_map;
-  wire [CNT_W-1:0]                              cfg_shared_size;
-  wire [`RP_NUM_PROFILES*CNT_W-1:0]             cfg_prof_min;
-  wire [`RP_NUM_PROFILES*CNT_W-1:0]             cfg_prof_hdrm;
-  wire [`RP_NUM_PROFILES*CNT_W-1:0]             cfg_prof_xoff;
-  wire [`RP_NUM_PROFILES*CNT_W-1:0]             cfg_prof_xon;
-  wire [NUM_PG*`RP_PROF_W-1:0]                  cfg_pg_prof;
-  wire [NUM_QUEUES*`RP_ALPHA_W-1:0]             cfg_q_alpha;
-  wire [NUM_QUEUES*CNT_W-1:0]                   cfg_q_mark;
-  wire [COPY_CNT_W-1:0]                         cfg_copy_reserve;
-  wire [COPY_CNT_W-1:0]                         cfg_copy_xoff;
-  wire [COPY_CNT_W-1:0]                         cfg_copy_xon;
-  wire [`RP_CAL_SLOTS*PORT_W-1:0]               cfg_cal_port;
-  wire [`RP_CAL_W:0]                            cfg_cal_len;
-  wire [NUM_QUEUES*`RP_QUANTUM_W-1:0]           cfg_q_quantum;
-  wire [NUM_GROUPS*`RP_QUANTUM_W-1:0]           cfg_g_quantum;
-  wire [NUM_PORTS-1:0]                          cfg_apply;
-  wire                                          cfg_wd_enable;
-  wire [`RP_WD_TIME_W-1:0]                      cfg_wd_detect;
-  wire [`RP_WD_TIME_W-1:0]                      cfg_wd_restore;
-  wire [`RP_WD_BASE_W-1:0]                      cfg_wd_timebase;
+  wire [              `RP_NUM_PRIO-1:0] cfg_lossless_mask;
+  wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map;
+  wire [                     CNT_W-1:0] cfg_shared_size;
+  wire [    `RP_NUM_PROFILES*CNT_W-1:0] cfg_prof_min;
+  wire [    `RP_NUM_PROFILES*CNT_W-1:0] cfg_prof_hdrm;
+  wire [    `RP_NUM_PROFILES*CNT_W-1:0] cfg_prof_xoff;
+  wire [    `RP_NUM_PROFILES*CNT_W-1:0] cfg_prof_xon;
+  wire [         NUM_PG*`RP_PROF_W-1:0] cfg_pg_prof;
+  wire [    NUM_QUEUES*`RP_ALPHA_W-1:0] cfg_q_alpha;
+  wire [          NUM_QUEUES*CNT_W-1:0] cfg_q_mark;
+  wire [                COPY_CNT_W-1:0] cfg_copy_reserve;
+  wire [                COPY_CNT_W-1:0] cfg_copy_xoff;
+  wire [                COPY_CNT_W-1:0] cfg_copy_xon;
+  wire [      `RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port;
+  wire [                   `RP_CAL_W:0] cfg_cal_len;
+  wire [  NUM_QUEUES*`RP_QUANTUM_W-1:0] cfg_q_quantum;
+  wire [  NUM_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum;
+  wire [                 NUM_PORTS-1:0] cfg_apply;
+  wire                                  cfg_wd_enable;
+  wire [             `RP_WD_TIME_W-1:0] cfg_wd_detect;
+  wire [             `RP_WD_TIME_W-1:0] cfg_wd_restore;
+  wire [             `RP_WD_BASE_W-1:0] cfg_wd_timebase;
 
-  wire [NUM_QUEUES-1:0]                         evt_q_drop;
-  wire [NUM_QUEUES-1:0]                         evt_q_flush_drop;
-  wire [NUM_QUEUES-1:0]                         evt_q_mark;
-  wire                                          evt_malformed;
-  wire                                          evt_lossless_drop;
-  wire                                          evt_copy_drop;
-  wire [NUM_QUEUES-1:0]                         evt_q_storm;
-  wire [NUM_QUEUES-1:0]                         evt_q_restore;
-  wire [NUM_PORTS-1:0]                          evt_credit_overflow;
+  wire [                NUM_QUEUES-1:0] evt_q_drop;
+  wire [                NUM_QUEUES-1:0] evt_q_flush_drop;
+  wire [                NUM_QUEUES-1:0] evt_q_mark;
+  wire                                  evt_malformed;
+  wire                                  evt_lossless_drop;
+  wire                                  evt_copy_drop;
+  wire [                NUM_QUEUES-1:0] evt_q_storm;
+  wire [                NUM_QUEUES-1:0] evt_q_restore;
+  wire [                 NUM_PORTS-1:0] evt_credit_overflow;
+  wire [                     CNT_W-1:0] stat_shared_used;
+  wire [                     CNT_W-1:0] stat_free_cells;
 
   // ==========================================================================
   // Enqueue path channels
   // ==========================================================================
-  wire                                          s_enq_ready_int;
+  wire                                  s_enq_ready_int;
 
-  wire                                          dec_valid;
-  wire                                          dec_ready;
-  wire                                          dec_drop;
-  wire [`RP_NCELL_W-1:0]                        dec_ncells;
-  wire [`RP_LEN_W-1:0]                          dec_len;
-  wire [PORT_W-1:0]                             dec_port;
-  wire [`RP_PG_W-1:0]                           dec_pg;
-  wire [NUM_PORTS-1:0]                          dec_dest;
-  wire [NUM_PORTS-1:0]                          dec_mark;
-  wire [QID_W-1:0]                              dec_queue;
+  wire                                  dec_valid;
+  wire                                  dec_ready;
+  wire                                  dec_drop;
+  wire [               `RP_NCELL_W-1:0] dec_ncells;
+  wire [                 `RP_LEN_W-1:0] dec_len;
+  wire [                    PORT_W-1:0] dec_port;
+  wire [                  `RP_PG_W-1:0] dec_pg;
+  wire [                 NUM_PORTS-1:0] dec_dest;
+  wire [                 NUM_PORTS-1:0] dec_mark;
+  wire [                     QID_W-1:0] dec_queue;
 
-  wire                                          m_grant_valid_int;
+  wire                                  m_grant_valid_int;
 
-  wire                                          pkt_valid;
-  wire                                          pkt_ready;
-  wire [CELL_W-1:0]                             pkt_id;
-  wire [CELL_W-1:0]                             pkt_last;
-  wire [`RP_LEN_W-1:0]                          pkt_len;
-  wire [PORT_W-1:0]                             pkt_port;
-  wire [`RP_PG_W-1:0]                           pkt_pg;
-  wire [NUM_PORTS-1:0]                          pkt_dest;
-  wire [NUM_PORTS-1:0]                          pkt_mark;
-  wire [QID_W-1:0]                              pkt_queue;
+  wire                                  pkt_valid;
+  wire                                  pkt_ready;
+  wire [                    CELL_W-1:0] pkt_id;
+  wire [                    CELL_W-1:0] pkt_last;
+  wire [                 `RP_LEN_W-1:0] pkt_len;
+  wire [                    PORT_W-1:0] pkt_port;
+  wire [                  `RP_PG_W-1:0] pkt_pg;
+  wire [                 NUM_PORTS-1:0] pkt_dest;
+  wire [                 NUM_PORTS-1:0] pkt_mark;
+  wire [                     QID_W-1:0] pkt_queue;
 
-  wire                                          app_valid;
-  wire                                          app_ready;
-  wire [GQ_W-1:0]                               app_queue;
-  wire [QD_W-1:0]                               app_qd;
-  wire [ID_W-1:0]                               app_tail;
+  wire                                  app_valid;
+  wire                                  app_ready;
+  wire [                      GQ_W-1:0] app_queue;
+  wire [                      QD_W-1:0] app_qd;
+  wire [                      ID_W-1:0] app_tail;
 
-  wire                                          dsc_valid;
-  wire                                          dsc_ready;
-  wire [CELL_W-1:0]                             dsc_id;
-  wire [REFCNT_W-1:0]                           dsc_count;
-  wire [`RP_LEN_W-1:0]                          dsc_len;
-  wire [PORT_W-1:0]                             dsc_port;
-  wire [`RP_PG_W-1:0]                           dsc_pg;
+  wire                                  dsc_valid;
+  wire                                  dsc_ready;
+  wire [                    CELL_W-1:0] dsc_id;
+  wire [                  REFCNT_W-1:0] dsc_count;
+  wire [                 `RP_LEN_W-1:0] dsc_len;
+  wire [                    PORT_W-1:0] dsc_port;
+  wire [                  `RP_PG_W-1:0] dsc_pg;
 
-  wire                                          ltw_valid;
-  wire                                          ltw_ready;
-  wire [CELL_W-1:0]                             ltw_cell;
-  wire [QD_W-1:0]                               ltw_qd;
+  wire                                  ltw_valid;
+  wire                                  ltw_ready;
+  wire [                    CELL_W-1:0] ltw_cell;
+  wire [                      QD_W-1:0] ltw_qd;
 
-  wire                                          ctw_valid;
-  wire                                          ctw_ready;
-  wire [COPY_W-1:0]                             ctw_copy;
-  wire [QD_W-1:0]                               ctw_qd;
+  wire                                  ctw_valid;
+  wire                                  ctw_ready;
+  wire [                    COPY_W-1:0] ctw_copy;
+  wire [                      QD_W-1:0] ctw_qd;
 
   // ==========================================================================
   // Dequeue path channels
   // ==========================================================================
-  wire                                          pick_valid;
-  wire [GQ_W-1:0]                               pick_queue;
+  wire                                  pick_valid;
+  wire [                      GQ_W-1:0] pick_queue;
 
-  wire                                          ps_valid;
-  wire [GQ_W-1:0]                               ps_queue;
-  wire [QD_W-1:0]                               ps_qd;
-  wire                                          ps_need_succ;
+  wire                                  ps_valid;
+  wire [                      GQ_W-1:0] ps_queue;
+  wire [                      QD_W-1:0] ps_qd;
+  wire                                  ps_need_succ;
 
-  wire                                          ha_valid;
-  wire [GQ_W-1:0]                               ha_queue;
-  wire [QD_W-1:0]                               ha_qd;
+  wire                                  ha_valid;
+  wire [                      GQ_W-1:0] ha_queue;
+  wire [                      QD_W-1:0] ha_qd;
 
-  wire                                          lpf_valid;
-  wire                                          lpf_ready;
-  wire [CELL_W-1:0]                             lpf_cell;
-  wire                                          lpf_rsp_valid;
-  wire [LINK_W-1:0]                             lpf_rsp_data;
+  wire                                  lpf_valid;
+  wire                                  lpf_ready;
+  wire [                    CELL_W-1:0] lpf_cell;
+  wire                                  lpf_rsp_valid;
+  wire [                    LINK_W-1:0] lpf_rsp_data;
 
-  wire                                          cpf_valid;
-  wire                                          cpf_ready;
-  wire [COPY_W-1:0]                             cpf_copy;
-  wire                                          cpf_rsp_valid;
-  wire [QD_W-1:0]                               cpf_rsp_qd;
+  wire                                  cpf_valid;
+  wire                                  cpf_ready;
+  wire [                    COPY_W-1:0] cpf_copy;
+  wire                                  cpf_rsp_valid;
+  wire [                      QD_W-1:0] cpf_rsp_qd;
 
-  wire                                          lrd_valid;
-  wire                                          lrd_ready;
-  wire [CELL_W-1:0]                             lrd_cell;
-  wire                                          lrd_rsp_valid;
-  wire [LINK_W-1:0]                             lrd_rsp_data;
+  wire                                  lrd_valid;
+  wire                                  lrd_ready;
+  wire [                    CELL_W-1:0] lrd_cell;
+  wire                                  lrd_rsp_valid;
+  wire [                    LINK_W-1:0] lrd_rsp_data;
 
-  wire                                          crd_valid;
-  wire                                          crd_ready;
-  wire [COPY_W-1:0]                             crd_copy;
-  wire                                          crd_rsp_valid;
-  wire [CELL_W-1:0]                             crd_rsp_id;
-  wire [QD_W-1:0]                               crd_rsp_qd;
+  wire                                  crd_valid;
+  wire                                  crd_ready;
+  wire [                    COPY_W-1:0] crd_copy;
+  wire                                  crd_rsp_valid;
+  wire [                    CELL_W-1:0] crd_rsp_id;
+  wire [                      QD_W-1:0] crd_rsp_qd;
 
-  wire                                          cfree_valid;
-  wire [CELL_W-1:0]                             cfree_cell;
+  wire                                  cfree_valid;
+  wire [                    CELL_W-1:0] cfree_cell;
 
-  wire                                          cpfree_valid;
-  wire [COPY_W-1:0]                             cpfree_copy;
+  wire                                  cpfree_valid;
+  wire [                    COPY_W-1:0] cpfree_copy;
 
-  wire                                          rdec_valid;
-  wire                                          rdec_ready;
-  wire [CELL_W-1:0]                             rdec_id;
+  wire                                  rdec_valid;
+  wire                                  rdec_ready;
+  wire [                    CELL_W-1:0] rdec_id;
 
-  wire                                          m_deq_valid_int;
+  wire                                  m_deq_valid_int;
 
   // ==========================================================================
   // Releases, flush and status
   // ==========================================================================
-  wire                                          ird_valid;
-  wire [PORT_W-1:0]                             ird_port;
-  wire [`RP_PG_W-1:0]                           ird_pg;
-  wire [`RP_NCELL_W-1:0]                        ird_cells;
+  wire                                  ird_valid;
+  wire [                    PORT_W-1:0] ird_port;
+  wire [                  `RP_PG_W-1:0] ird_pg;
+  wire [               `RP_NCELL_W-1:0] ird_cells;
 
-  wire                                          irw_valid;
-  wire [PORT_W-1:0]                             irw_port;
-  wire [`RP_PG_W-1:0]                           irw_pg;
-  wire [`RP_NCELL_W-1:0]                        irw_cells;
+  wire                                  irw_valid;
+  wire [                    PORT_W-1:0] irw_port;
+  wire [                  `RP_PG_W-1:0] irw_pg;
+  wire [               `RP_NCELL_W-1:0] irw_cells;
 
-  wire                                          erp_valid;
-  wire [GQ_W-1:0]                               erp_queue;
-  wire [`RP_NCELL_W-1:0]                        erp_cells;
+  wire                                  erp_valid;
+  wire [                      GQ_W-1:0] erp_queue;
+  wire [               `RP_NCELL_W-1:0] erp_cells;
 
-  wire                                          erf_valid;
-  wire [GQ_W-1:0]                               erf_queue;
-  wire [CNT_W-1:0]                              erf_cells;
+  wire                                  erf_valid;
+  wire [                      GQ_W-1:0] erf_queue;
+  wire [                     CNT_W-1:0] erf_cells;
 
-  wire [1:0]                                    cprel_count;
+  wire [                           1:0] cprel_count;
 
-  wire                                          det_valid;
-  wire                                          det_ready;
-  wire [QD_W-1:0]                               det_qd;
-  wire [CNT_W-1:0]                              det_count;
+  wire                                  det_valid;
+  wire                                  det_ready;
+  wire [                      QD_W-1:0] det_qd;
+  wire [                     CNT_W-1:0] det_count;
 
-  wire                                          wcr_valid;
-  wire                                          wcr_ready;
-  wire [COPY_W-1:0]                             wcr_copy;
-  wire                                          wcr_rsp_valid;
-  wire [CELL_W-1:0]                             wcr_rsp_id;
-  wire [QD_W-1:0]                               wcr_rsp_qd;
+  wire                                  wcr_valid;
+  wire                                  wcr_ready;
+  wire [                    COPY_W-1:0] wcr_copy;
+  wire                                  wcr_rsp_valid;
+  wire [                    CELL_W-1:0] wcr_rsp_id;
+  wire [                      QD_W-1:0] wcr_rsp_qd;
 
-  wire                                          wcfree_valid;
-  wire [COPY_W-1:0]                             wcfree_copy;
+  wire                                  wcfree_valid;
+  wire [                    COPY_W-1:0] wcfree_copy;
 
-  wire [NUM_QUEUES-1:0]                         q_head_valid;
-  wire [NUM_QUEUES-1:0]                         q_nonempty;
-  wire [NUM_QUEUES-1:0]                         q_inflight;
-  wire [NUM_QUEUES*`RP_LEN_W-1:0]               q_head_len;
-  wire [NUM_QUEUES-1:0]                         q_flush_pending;
-  wire [NUM_QUEUES-1:0]                         q_paused;
-  wire [NUM_QUEUES-1:0]                         q_dropmode;
-  wire [NUM_PORTS-1:0]                          port_ctx_one;
-  wire [NUM_PORTS-1:0]                          port_ctx_two;
-  wire [NUM_PORTS-1:0]                          port_credit;
-  wire [NUM_PG-1:0]                             xoff_level;
-  wire [NUM_PG-1:0]                             xoff_block;
-  wire                                          stat_sched_eval_int;
-  wire                                          s_apb_pready_int;
+  wire [                NUM_QUEUES-1:0] q_head_valid;
+  wire [                NUM_QUEUES-1:0] q_nonempty;
+  wire [                NUM_QUEUES-1:0] q_inflight;
+  wire [      NUM_QUEUES*`RP_LEN_W-1:0] q_head_len;
+  wire [                NUM_QUEUES-1:0] q_flush_pending;
+  wire [                NUM_QUEUES-1:0] q_paused;
+  wire [                NUM_QUEUES-1:0] q_dropmode;
+  wire [                 NUM_PORTS-1:0] port_ctx_one;
+  wire [                 NUM_PORTS-1:0] port_ctx_two;
+  wire [                 NUM_PORTS-1:0] port_credit;
+  wire [                    NUM_PG-1:0] xoff_level;
+  wire [                    NUM_PG-1:0] xoff_block;
+  wire                                  stat_sched_eval_int;
+  wire                                  s_apb_pready_int;
 
   // ==========================================================================
   // Reset gating of the handshake outputs
@@ -332,7 +334,8 @@ module rp_tm #(
       .evt_q_mark       (evt_q_mark),
       .evt_malformed    (evt_malformed),
       .evt_lossless_drop(evt_lossless_drop),
-      .evt_copy_drop    (evt_copy_drop)
+      .evt_copy_drop    (evt_copy_drop),
+      .stat_shared_used (stat_shared_used)
   );
 
   // ==========================================================================
@@ -414,7 +417,8 @@ module rp_tm #(
       .irw_valid      (irw_valid),
       .irw_port       (irw_port),
       .irw_pg         (irw_pg),
-      .irw_cells      (irw_cells)
+      .irw_cells      (irw_cells),
+      .stat_free_cells(stat_free_cells)
   );
 
   // ==========================================================================
@@ -713,7 +717,9 @@ module rp_tm #(
       .evt_copy_drop      (evt_copy_drop),
       .evt_q_storm        (evt_q_storm),
       .evt_q_restore      (evt_q_restore),
-      .evt_credit_overflow(evt_credit_overflow)
+      .evt_credit_overflow(evt_credit_overflow),
+      .stat_shared_used   (stat_shared_used),
+      .stat_free_cells    (stat_free_cells)
   );
 
 endmodule
