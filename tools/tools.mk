@@ -1,0 +1,30 @@
+# ============================================================================
+# tools.mk : team tool commands used by the Makefile
+# ============================================================================
+
+# ============================================================================
+# Simulator
+# ============================================================================
+# Templates filled in per test by the test and mutant runners
+SIM_RUN       = poppy sim -f {filelist} --top {top} --seed {seed}
+SIM_BUILD     = poppy sim --lint-only -f {filelist} --top {top}
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+# The macro black box is trusted and kept as an instance.
+ELAB_OPTIONS  = --rules chip --no-latches --ours syn/fakeram7_2048x39.v --empty-blackboxes
+
+# $(call elab_command,TOP,FILELIST)
+elab_command  = gatesyn lint --top $(1) $(ELAB_OPTIONS) -f $(2)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# $(call synth_command,TOP,FILELIST,SDC,OUTDIR,LIBERTY FILES)
+synth_command = SYNTH_THREADS=$(JOBS) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+
+# ============================================================================
+# Installed commands
+# ============================================================================
+TEAM_TOOLS    = gatesyn laypnr poppy eqcheck
