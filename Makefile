@@ -1,0 +1,118 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration, synthesis and mutants
+# ============================================================================
+
+include tools/tools.mk
+
+# ============================================================================
+# Settings
+# ============================================================================
+BUILD_DIR      := build
+BUILDS         := build_a build_b build_formal
+TOP            := rp_tm
+MODELS         := dv/models/models.f
+JOBS           ?= $(shell nproc)
+UNITS          ?=
+
+VERILATOR      ?= verilator
+SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_LINT   ?= verible-verilog-lint
+PYTHON         ?= python3
+
+HDL_FILES       = $(sort $(wildcard rtl/*.v rtl/*.vh syn/*.v) \
+                  $(shell find dv -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+
+# ASAP7 slow corner, macros last
+LIB_DIR         = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS       = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib
+
+# One check: prints PASS or FAIL with its name and sets status on failure.
+# $(call check,NAME,LOG,COMMAND)
+check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
+        else echo "FAIL  $(1)  $(2)"; status=1; fi
+
+.PHONY: lint format-check format test mutants tb-verilator elab synth check-tools clean
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	@mkdir -p $(BUILD_DIR)/lint
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(call check,lint verilator $$build,$(BUILD_DIR)/lint/verilator_$$build.log,\
+	    $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f rtl/$$build.f -F $(MODELS)); \
+	  $(call check,lint slang $$build,$(BUILD_DIR)/lint/slang_$$build.log,\
+	    $(SLANG) --top $(TOP) -f rtl/$$build.f -F $(MODELS)); \
+	done; \
+	$(call check,lint format,$(BUILD_DIR)/lint/format.log,$(MAKE) -s format-check); \
+	$(call check,lint verible,$(BUILD_DIR)/lint/verible.log,\
+	  $(VERIBLE_LINT) --rules_config=.rules.verible_lint $(HDL_FILES)); \
+	exit $$status
+
+format-check:
+	@status=0; \
+	for file in $(HDL_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "$$file would change"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(HDL_FILES)
+
+# ============================================================================
+# Tests
+# ============================================================================
+test:
+	@mkdir -p $(BUILD_DIR)/tests
+	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --tests dv/tests.txt \
+	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
+
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@$(PYTHON) dv/mutants/run_mutants.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' \
+	  --units '$(UNITS)' --work $(BUILD_DIR)/mutants --jobs $(JOBS)
+
+tb-verilator:
+	@test -f dv/tb/tb.f || { echo "dv/tb/tb.f is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/tb-verilator
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module tb \
+	  -f dv/tb/tb.f -Mdir $(BUILD_DIR)/tb-verilator -o tb
+
+# ============================================================================
+# Elaboration and synthesis
+# ============================================================================
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(call check,elab $$build,$(BUILD_DIR)/elab/$$build.log,$(call elab_command,$(TOP),rtl/$$build.f)); \
+	done; \
+	exit $$status
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth
+	@$(call check,synth build_a,$(BUILD_DIR)/synth/synth.log,\
+	  $(call synth_command,$(TOP),rtl/build_a.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth,$(SLOW_LIBS) $(MACRO_LIBS))); \
+	test -f $(BUILD_DIR)/synth/summary.txt && cat $(BUILD_DIR)/synth/summary.txt; \
+	exit $${status:-0}
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+check-tools:
+	@status=0; \
+	for tool in $(TEAM_TOOLS) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD_DIR)

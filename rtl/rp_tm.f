@@ -1,0 +1,13 @@
++incdir+.
+rp_ram_sp.v
+rp_fifo.v
+rp_reg_slice.v
+rp_admit.v
+rp_bufmgr.v
+rp_mcast.v
+rp_qmgr.v
+rp_deq.v
+rp_sched.v
+rp_pfcwd.v
+rp_csr.v
+rp_tm.v
