@@ -6,6 +6,9 @@ rp_admit.v
 rp_bufmgr.v
 rp_mcast.v
 rp_qmgr.v
+rp_deq_arb.v
+rp_deq_ctx.v
+rp_deq_port.v
 rp_deq.v
 rp_sched.v
 rp_pfcwd.v
