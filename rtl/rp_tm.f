@@ -3,6 +3,11 @@ rp_ram_sp.v
 rp_fifo.v
 rp_reg_slice.v
 rp_admit.v
+rp_bufmgr_grant.v
+rp_bufmgr_freelist.v
+rp_bufmgr_link.v
+rp_bufmgr_walker.v
+rp_bufmgr_desc.v
 rp_bufmgr.v
 rp_mcast.v
 rp_qmgr.v

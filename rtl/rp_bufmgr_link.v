@@ -1,0 +1,335 @@
+// ============================================================================
+// rp_bufmgr_link.v : banked link RAM with write buffer
+// ============================================================================
+`include "rp_tm_defs.vh"
+
+module rp_bufmgr_link #(
+    parameter NUM_PORTS       = 18,
+    parameter QUEUES_PER_PORT = 8,
+    parameter CLASS_GROUPS    = 4,
+    parameter NUM_CELLS       = 16384,
+    parameter COPY_ENTRIES    = 4096
+) (
+    clk,
+    rst_n,
+    lw_valid,
+    lw_ready,
+    lw_cell,
+    lw_next,
+    s_ltw_valid,
+    s_ltw_ready,
+    s_ltw_cell,
+    s_ltw_qd,
+    s_lrd_valid,
+    s_lrd_ready,
+    s_lrd_cell,
+    s_lrd_rsp_valid,
+    s_lrd_rsp_data,
+    s_lpf_valid,
+    s_lpf_ready,
+    s_lpf_cell,
+    s_lpf_rsp_valid,
+    s_lpf_rsp_data,
+    s_wlk_valid,
+    s_wlk_ready,
+    s_wlk_cell,
+    s_wlk_rsp_valid,
+    s_wlk_rsp_data,
+    wb_used
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // The shared width header defines more than one module uses.
+  `include "rp_tm_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  // intra-packet link writes
+  input wire lw_valid;
+  output wire lw_ready;
+  input wire [CELL_W-1:0] lw_cell;
+  input wire [CELL_W-1:0] lw_next;
+
+  // tail link writes
+  input wire s_ltw_valid;
+  output wire s_ltw_ready;
+  input wire [CELL_W-1:0] s_ltw_cell;
+  input wire [QD_W-1:0] s_ltw_qd;
+
+  // cell walk reads
+  input wire s_lrd_valid;
+  output wire s_lrd_ready;
+  input wire [CELL_W-1:0] s_lrd_cell;
+  output wire s_lrd_rsp_valid;
+  output wire [LINK_W-1:0] s_lrd_rsp_data;
+
+  // successor prefetch reads
+  input wire s_lpf_valid;
+  output wire s_lpf_ready;
+  input wire [CELL_W-1:0] s_lpf_cell;
+  output wire s_lpf_rsp_valid;
+  output wire [LINK_W-1:0] s_lpf_rsp_data;
+
+  // release walker reads
+  input wire s_wlk_valid;
+  output wire s_wlk_ready;
+  input wire [CELL_W-1:0] s_wlk_cell;
+  output wire s_wlk_rsp_valid;
+  output wire [LINK_W-1:0] s_wlk_rsp_data;
+
+  // status
+  output wire [2:0] wb_used;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  localparam BANKS = 8;
+  localparam BANK_W = 3;
+  localparam BANK_DEPTH = NUM_CELLS / BANKS;
+  localparam INDEX_W = CELL_W - BANK_W;
+  localparam WB_DEPTH = 4;
+  localparam READERS = 3;
+  localparam RD_LRD = 0;
+  localparam RD_LPF = 1;
+  localparam RD_WLK = 2;
+  localparam WAIT_W = 3;
+
+  localparam [WAIT_W-1:0] WAIT_LIMIT = 7;
+
+  // ==========================================================================
+  // Write buffer state
+  // ==========================================================================
+  reg [WB_DEPTH-1:0] wb_valid_reg;
+  reg [CELL_W-1:0] wb_cell_reg[0:WB_DEPTH-1];
+  reg [LINK_W-1:0] wb_data_reg[0:WB_DEPTH-1];
+
+  wire [BANK_W-1:0] wb_bank[0:WB_DEPTH-1];
+  wire [WB_DEPTH-1:0] wb_free = ~wb_valid_reg;
+
+  // Writers stop while fewer than two slots are free, because both writers
+  // can be accepted in one cycle.
+  wire [         2:0] wb_count = {2'b00, wb_valid_reg[0]} + {2'b00, wb_valid_reg[1]}
+                               + {2'b00, wb_valid_reg[2]} + {2'b00, wb_valid_reg[3]};
+  wire wb_full = (wb_count > 3'd2);
+
+  assign lw_ready    = ~wb_full;
+  assign s_ltw_ready = ~wb_full;
+  assign wb_used     = wb_count;
+
+  // ==========================================================================
+  // Read arbitration
+  // ==========================================================================
+  reg [WAIT_W-1:0] wlk_wait_reg;
+
+  wire [BANK_W-1:0] lrd_bank = s_lrd_cell[BANK_W-1:0];
+  wire [BANK_W-1:0] lpf_bank = s_lpf_cell[BANK_W-1:0];
+  wire [BANK_W-1:0] wlk_bank = s_wlk_cell[BANK_W-1:0];
+
+  // The walker goes first after seven refused cycles, ahead of a full buffer.
+  wire wlk_urgent = s_wlk_valid & (wlk_wait_reg == WAIT_LIMIT);
+
+  // Oldest valid slot, forced into its bank while the buffer is full
+  wire [BANK_W-1:0] force_bank = wb_valid_reg[0] ? wb_bank[0] :
+                                 wb_valid_reg[1] ? wb_bank[1] :
+                                 wb_valid_reg[2] ? wb_bank[2] : wb_bank[3];
+  wire force_on = wb_full;
+
+  wire lrd_blocked = (force_on & (force_bank == lrd_bank)) | (wlk_urgent & (wlk_bank == lrd_bank));
+  wire lpf_blocked = (force_on & (force_bank == lpf_bank)) | (wlk_urgent & (wlk_bank == lpf_bank))
+                   | (s_lrd_valid & (lrd_bank == lpf_bank));
+  wire wlk_blocked = (force_on & (force_bank == wlk_bank)) | (s_lrd_valid & (lrd_bank == wlk_bank))
+                   | (s_lpf_valid & (lpf_bank == wlk_bank));
+
+  wire lrd_go = s_lrd_valid & ~lrd_blocked;
+  wire lpf_go = s_lpf_valid & ~lpf_blocked;
+  wire wlk_go = s_wlk_valid & (wlk_urgent | ~wlk_blocked);
+
+  assign s_lrd_ready = ~lrd_blocked;
+  assign s_lpf_ready = ~lpf_blocked;
+  assign s_wlk_ready = wlk_urgent | ~wlk_blocked;
+
+  always @(posedge clk)
+    if (!rst_n) wlk_wait_reg <= {WAIT_W{1'b0}};
+    else if (s_wlk_valid) wlk_wait_reg <= wlk_go ? {WAIT_W{1'b0}} : wlk_wait_reg + 1'b1;
+
+  // ==========================================================================
+  // Write buffer fill
+  // ==========================================================================
+  // A write to an address already buffered overwrites that slot. Each address
+  // is then held at most once, and a read matches at most one slot.
+  wire lw_take = lw_valid & ~wb_full;
+  wire ltw_take = s_ltw_valid & ~wb_full;
+  wire [LINK_W-1:0] lw_data = {{(LINK_W - CELL_W) {1'b0}}, lw_next};
+
+  wire [WB_DEPTH-1:0] lw_match;
+  wire [WB_DEPTH-1:0] ltw_match;
+  wire [WB_DEPTH-1:0] lrd_match;
+  wire [WB_DEPTH-1:0] lpf_match;
+  wire [WB_DEPTH-1:0] wlk_match;
+
+  // Intra writes take the lowest free slot and tail writes the highest.
+  wire [WB_DEPTH-1:0] low_free = wb_free & ~(wb_free - 1'b1);
+  wire [WB_DEPTH-1:0] high_free = wb_free[3] ? 4'b1000 :
+                                  wb_free[2] ? 4'b0100 :
+                                  wb_free[1] ? 4'b0010 : 4'b0001;
+
+  wire [WB_DEPTH-1:0] lw_slot = (|lw_match) ? lw_match : low_free;
+  wire [WB_DEPTH-1:0] ltw_slot = (|ltw_match) ? ltw_match : high_free;
+
+  // ==========================================================================
+  // Bank access
+  // ==========================================================================
+  wire [BANKS-1:0] rd_busy;
+  wire [WB_DEPTH-1:0] drain;
+  wire [LINK_W-1:0] bank_rdata[0:BANKS-1];
+
+  genvar b, s;
+  generate
+    for (s = 0; s < WB_DEPTH; s = s + 1) begin : g_slot
+      assign wb_bank[s]   = wb_cell_reg[s][BANK_W-1:0];
+      assign lw_match[s]  = wb_valid_reg[s] & (wb_cell_reg[s] == lw_cell);
+      assign ltw_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_ltw_cell);
+      assign lrd_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_lrd_cell);
+      assign lpf_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_lpf_cell);
+      assign wlk_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_wlk_cell);
+
+      // Only the oldest slot of a bank drains, one per bank per cycle.
+      wire older_same_bank;
+      if (s == 0) begin : g_first
+        assign older_same_bank = 1'b0;
+      end else begin : g_later
+        wire [s-1:0] older;
+        genvar o;
+        for (o = 0; o < s; o = o + 1) begin : g_older
+          assign older[o] = wb_valid_reg[o] & (wb_bank[o] == wb_bank[s]);
+        end
+        assign older_same_bank = |older;
+      end
+
+      assign drain[s] = wb_valid_reg[s] & ~older_same_bank & ~rd_busy[wb_bank[s]];
+
+      wire set_lw = lw_take & lw_slot[s];
+      wire set_ltw = ltw_take & ltw_slot[s];
+
+      // A fresh write wins over a drain of the same slot in the same cycle.
+      always @(posedge clk)
+        if (!rst_n) wb_valid_reg[s] <= 1'b0;
+        else if (set_lw | set_ltw | drain[s]) wb_valid_reg[s] <= set_lw | set_ltw;
+
+      always @(posedge clk)
+        if (set_lw | set_ltw) begin
+          wb_cell_reg[s] <= set_lw ? lw_cell : s_ltw_cell;
+          wb_data_reg[s] <= set_lw ? lw_data : s_ltw_qd;
+        end
+    end
+
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK = b;
+
+      wire lrd_here = lrd_go & (lrd_bank == BANK);
+      wire lpf_here = lpf_go & (lpf_bank == BANK);
+      wire wlk_here = wlk_go & (wlk_bank == BANK);
+      assign rd_busy[b] = lrd_here | lpf_here | wlk_here;
+
+      wire [WB_DEPTH-1:0] drain_here;
+      genvar d;
+      for (d = 0; d < WB_DEPTH; d = d + 1) begin : g_drain
+        assign drain_here[d] = drain[d] & (wb_bank[d] == BANK);
+      end
+
+      wire [INDEX_W-1:0] rd_index = lrd_here ? s_lrd_cell[CELL_W-1:BANK_W] :
+                                    lpf_here ? s_lpf_cell[CELL_W-1:BANK_W] :
+                                    s_wlk_cell[CELL_W-1:BANK_W];
+      wire [INDEX_W-1:0] wr_index = drain_here[0] ? wb_cell_reg[0][CELL_W-1:BANK_W] :
+                                    drain_here[1] ? wb_cell_reg[1][CELL_W-1:BANK_W] :
+                                    drain_here[2] ? wb_cell_reg[2][CELL_W-1:BANK_W] :
+                                    wb_cell_reg[3][CELL_W-1:BANK_W];
+      wire [ LINK_W-1:0] wr_data = drain_here[0] ? wb_data_reg[0] :
+                                   drain_here[1] ? wb_data_reg[1] :
+                                   drain_here[2] ? wb_data_reg[2] : wb_data_reg[3];
+      wire wr_here = |drain_here;
+
+      rp_ram_sp #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(LINK_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (rd_busy[b] | wr_here),
+          .we   (wr_here),
+          .addr (rd_busy[b] ? rd_index : wr_index),
+          .wdata(wr_data),
+          .rdata(bank_rdata[b])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+  wire [READERS-1:0] rd_go = {wlk_go, lpf_go, lrd_go};
+  wire [BANK_W-1:0] rd_bank[0:READERS-1];
+  wire [WB_DEPTH-1:0] rd_match[0:READERS-1];
+  wire [LINK_W-1:0] rsp_data[0:READERS-1];
+  wire [READERS-1:0] rsp_valid;
+
+  assign rd_bank[RD_LRD]  = lrd_bank;
+  assign rd_bank[RD_LPF]  = lpf_bank;
+  assign rd_bank[RD_WLK]  = wlk_bank;
+  assign rd_match[RD_LRD] = lrd_match;
+  assign rd_match[RD_LPF] = lpf_match;
+  assign rd_match[RD_WLK] = wlk_match;
+
+  genvar r;
+  generate
+    for (r = 0; r < READERS; r = r + 1) begin : g_reader
+      reg req_valid_reg;
+      reg [BANK_W-1:0] req_bank_reg;
+      reg req_hit_reg;
+      reg [LINK_W-1:0] req_data_reg;
+      reg rsp_valid_reg;
+      reg [LINK_W-1:0] rsp_data_reg;
+
+      wire [LINK_W-1:0] hit_data = ({LINK_W{rd_match[r][0]}} & wb_data_reg[0])
+                                 | ({LINK_W{rd_match[r][1]}} & wb_data_reg[1])
+                                 | ({LINK_W{rd_match[r][2]}} & wb_data_reg[2])
+                                 | ({LINK_W{rd_match[r][3]}} & wb_data_reg[3]);
+
+      // Request stage
+      always @(posedge clk)
+        if (!rst_n) req_valid_reg <= 1'b0;
+        else if (rd_go[r] | req_valid_reg) req_valid_reg <= rd_go[r];
+
+      always @(posedge clk)
+        if (rd_go[r]) begin
+          req_bank_reg <= rd_bank[r];
+          req_hit_reg  <= |rd_match[r];
+          req_data_reg <= hit_data;
+        end
+
+      // Response stage
+      always @(posedge clk)
+        if (!rst_n) rsp_valid_reg <= 1'b0;
+        else if (req_valid_reg | rsp_valid_reg) rsp_valid_reg <= req_valid_reg;
+
+      always @(posedge clk)
+        if (req_valid_reg)
+          rsp_data_reg <= req_hit_reg ? req_data_reg : bank_rdata[req_bank_reg];
+
+      assign rsp_valid[r] = rsp_valid_reg;
+      assign rsp_data[r]  = rsp_data_reg;
+    end
+  endgenerate
+
+  assign s_lrd_rsp_valid = rsp_valid[RD_LRD];
+  assign s_lrd_rsp_data  = rsp_data[RD_LRD];
+  assign s_lpf_rsp_valid = rsp_valid[RD_LPF];
+  assign s_lpf_rsp_data  = rsp_data[RD_LPF];
+  assign s_wlk_rsp_valid = rsp_valid[RD_WLK];
+  assign s_wlk_rsp_data  = rsp_data[RD_WLK];
+
+endmodule
