@@ -307,6 +307,16 @@ a head advance, read from the link word of the packet's last cell (unicast) or
 from the copy link RAM (copy). With ``ps_need_succ`` low rp_deq sends no head
 advance.
 
+A queue whose only entry waits on a stalled tail link write shows
+``q_head_valid`` low until the write is accepted, so the entry is never picked
+while its predecessor's link word is still unwritten. An append in the cycle
+that picks the queue's only entry makes the appended entry the head directly
+and writes no link word. A prefetch counts only once its read is accepted. If
+the head is popped while its read still waits, ``ps_need_succ`` is high and the
+late response is discarded, so a prefetch may read the link word of a cell
+already freed. ``q_inflight`` is also high while the successor comes from the
+queue's own prefetch.
+
 A read channel's response comes exactly two cycles after the request handshake.
 A read returns the last value written by any write whose handshake completed in
 an earlier cycle. A cell is freed in the same cycle as, or after, the granted
@@ -336,6 +346,11 @@ after the link read that the cell needs has been granted.
    Pool status          admit, csr          level         stat_shared_used[CNT_W]
    Buffer status        bufmgr, csr         level         stat_free_cells[CNT_W]
    ===================  ==================  ============  ==============================================================
+
+A flush gives one detached list and one egress release for the whole list,
+in the cycle after the list is detached. A detached list with a count of 0 is
+accepted and ignored. A count decrement for a packet must come at least one
+cycle after the handshake of that packet's descriptor write.
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
 queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are
