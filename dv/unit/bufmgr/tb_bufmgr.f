@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/rp_ram_sp.v
+rtl/rp_fifo.v
+rtl/rp_reg_slice.v
+rtl/rp_bufmgr_freelist.v
+rtl/rp_bufmgr_link.v
+rtl/rp_bufmgr_desc.v
+rtl/rp_bufmgr_grant.v
+rtl/rp_bufmgr_walker.v
+rtl/rp_bufmgr.v
+-F dv/models/models.f
+dv/checkers/rp_bufmgr_chk.sv
+dv/unit/bufmgr/tb_bufmgr.sv

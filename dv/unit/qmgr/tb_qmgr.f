@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/rp_ram_sp.v
+rtl/rp_fifo.v
+rtl/rp_reg_slice.v
+rtl/rp_qmgr.v
+-F dv/models/models.f
+dv/checkers/rp_qmgr_chk.sv
+dv/unit/qmgr/tb_qmgr.sv
