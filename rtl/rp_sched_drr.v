@@ -1,0 +1,411 @@
+// ============================================================================
+// rp_sched_drr.v : class-group and queue DRR state and pick
+// ============================================================================
+`include "rp_tm_defs.vh"
+
+module rp_sched_drr #(
+    parameter NUM_PORTS       = 18,
+    parameter QUEUES_PER_PORT = 8,
+    parameter CLASS_GROUPS    = 4,
+    parameter PORT_W          = 5,
+    parameter GQ_W            = 8,
+    parameter GRP_W           = 2,
+    parameter SLOT_W          = 1
+) (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    input  wire                                               sel_valid,
+    input  wire [                                 PORT_W-1:0] sel_port,
+    input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_elig,
+    input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_stoppable,
+    input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_nonempty,
+    input  wire [    NUM_PORTS*QUEUES_PER_PORT*`RP_LEN_W-1:0] q_head_len,
+    input  wire [                              NUM_PORTS-1:0] port_ready,
+    input  wire [NUM_PORTS*QUEUES_PER_PORT*`RP_QUANTUM_W-1:0] cfg_q_quantum,
+    input  wire [   NUM_PORTS*CLASS_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum,
+    input  wire [                              NUM_PORTS-1:0] cfg_apply,
+    output wire                                               pick_valid,
+    output wire [                                   GQ_W-1:0] pick_queue,
+    output wire [                              NUM_PORTS-1:0] port_busy,
+    output wire [                              NUM_PORTS-1:0] port_stuck,
+    output wire [NUM_PORTS*QUEUES_PER_PORT*`RP_DEFICIT_W-1:0] q_deficit,
+    output wire [   NUM_PORTS*CLASS_GROUPS*`RP_DEFICIT_W-1:0] g_deficit,
+    output wire [NUM_PORTS*QUEUES_PER_PORT*`RP_QUANTUM_W-1:0] q_quantum,
+    output wire [   NUM_PORTS*CLASS_GROUPS*`RP_QUANTUM_W-1:0] g_quantum,
+    output wire [                        NUM_PORTS*GRP_W-1:0] g_ptr,
+    output wire [          NUM_PORTS*CLASS_GROUPS*SLOT_W-1:0] q_ptr
+);
+
+  localparam NUM_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
+  localparam NUM_GROUPS = NUM_PORTS * CLASS_GROUPS;
+  localparam QUEUES_PER_GRP = QUEUES_PER_PORT / CLASS_GROUPS;
+  localparam NC_QUEUE = QUEUES_PER_PORT - 1;
+  localparam QID_W = (QUEUES_PER_PORT > 1) ? $clog2(QUEUES_PER_PORT) : 1;
+  localparam DEF_W = `RP_DEFICIT_W;
+  localparam QNT_W = `RP_QUANTUM_W;
+  localparam LEN_W = `RP_LEN_W;
+  localparam [31:0] QPP_32 = QUEUES_PER_PORT;
+  localparam [31:0] CG_32 = CLASS_GROUPS;
+  localparam [GQ_W-1:0] QPP_G = QPP_32[GQ_W-1:0];
+  localparam [GQ_W-1:0] CG_G = CG_32[GQ_W-1:0];
+
+  // ==========================================================================
+  // Deficit signs and in-flight holds
+  // ==========================================================================
+  wire [NUM_QUEUES-1:0] q_pos;
+  wire [NUM_GROUPS-1:0] g_pos;
+
+  genvar q;
+  genvar g;
+  generate
+    for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_qpos
+      wire [DEF_W-1:0] value = q_deficit[q*DEF_W+:DEF_W];
+      assign q_pos[q] = ~value[DEF_W-1] & |value;
+    end
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_gpos
+      wire [DEF_W-1:0] value = g_deficit[g*DEF_W+:DEF_W];
+      assign g_pos[g] = ~value[DEF_W-1] & |value;
+    end
+  endgenerate
+
+  wire [NUM_QUEUES-1:0] q_hold = q_stoppable & q_pos;
+
+  // ==========================================================================
+  // Stage 2: step for the chosen port
+  // ==========================================================================
+  wire                  step_nc;
+  wire                  step_pick;
+  wire                  step_g_fill;
+  wire                  step_q_fill;
+  wire                  step_g_move;
+  wire                  step_q_move;
+  wire                  step_wrap;
+  wire [     GRP_W-1:0] step_group;
+  wire [    SLOT_W-1:0] step_slot;
+
+  rp_sched_step #(
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .GRP_W          (GRP_W),
+      .SLOT_W         (SLOT_W)
+  ) u_step (
+      .q_elig     (q_elig[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+      .q_hold     (q_hold[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+      .q_pos      (q_pos[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+      .g_pos      (g_pos[sel_port*CLASS_GROUPS+:CLASS_GROUPS]),
+      .g_ptr      (g_ptr[sel_port*GRP_W+:GRP_W]),
+      .q_ptr      (q_ptr[sel_port*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W]),
+      .step_nc    (step_nc),
+      .step_pick  (step_pick),
+      .step_g_fill(step_g_fill),
+      .step_q_fill(step_q_fill),
+      .step_g_move(step_g_move),
+      .step_q_move(step_q_move),
+      .step_wrap  (step_wrap),
+      .step_group (step_group),
+      .step_slot  (step_slot)
+  );
+
+  // Local queue index of the step
+  wire [QID_W-1:0] step_local;
+
+  generate
+    if (CLASS_GROUPS > 1 && QUEUES_PER_GRP > 1) begin : g_local_both
+      assign step_local = {step_group[GRP_W-1:0], step_slot[SLOT_W-1:0]};
+    end else if (CLASS_GROUPS > 1) begin : g_local_group
+      assign step_local = step_group[QID_W-1:0];
+    end else begin : g_local_slot
+      assign step_local = step_slot[QID_W-1:0];
+    end
+  endgenerate
+
+  wire [QID_W-1:0] local_queue = step_nc ? NC_QUEUE[QID_W-1:0] : step_local;
+
+  // Operands, port first and then queue or group, so the late select is short
+  wire [QUEUES_PER_PORT*DEF_W-1:0] port_q_deficit =
+      q_deficit[sel_port*QUEUES_PER_PORT*DEF_W+:QUEUES_PER_PORT*DEF_W];
+  wire [QUEUES_PER_PORT*QNT_W-1:0] port_q_quantum =
+      q_quantum[sel_port*QUEUES_PER_PORT*QNT_W+:QUEUES_PER_PORT*QNT_W];
+  wire [QUEUES_PER_PORT*QNT_W-1:0] port_q_shadow =
+      cfg_q_quantum[sel_port*QUEUES_PER_PORT*QNT_W+:QUEUES_PER_PORT*QNT_W];
+  wire [QUEUES_PER_PORT*LEN_W-1:0] port_q_len =
+      q_head_len[sel_port*QUEUES_PER_PORT*LEN_W+:QUEUES_PER_PORT*LEN_W];
+  wire [CLASS_GROUPS*DEF_W-1:0] port_g_deficit =
+      g_deficit[sel_port*CLASS_GROUPS*DEF_W+:CLASS_GROUPS*DEF_W];
+  wire [CLASS_GROUPS*QNT_W-1:0] port_g_quantum =
+      g_quantum[sel_port*CLASS_GROUPS*QNT_W+:CLASS_GROUPS*QNT_W];
+  wire [CLASS_GROUPS*QNT_W-1:0] port_g_shadow =
+      cfg_g_quantum[sel_port*CLASS_GROUPS*QNT_W+:CLASS_GROUPS*QNT_W];
+
+  reg [NUM_PORTS-1:0] apply_pending_reg;
+
+  // A step that wraps the group pointer opens a new round, so it already
+  // uses the shadow quanta that its commit will copy.
+  wire use_shadow = apply_pending_reg[sel_port] & step_wrap;
+
+  wire [       QNT_W-1:0] sel_q_quantum =
+      use_shadow ? port_q_shadow[step_local*QNT_W+:QNT_W] : port_q_quantum[step_local*QNT_W+:QNT_W];
+  wire [       QNT_W-1:0] sel_g_quantum =
+      use_shadow ? port_g_shadow[step_group*QNT_W+:QNT_W] : port_g_quantum[step_group*QNT_W+:QNT_W];
+  wire [LEN_W-1:0] sel_len = port_q_len[step_local*LEN_W+:LEN_W];
+  wire [QNT_W-1:0] sel_len_wide = {{(QNT_W - LEN_W) {1'b0}}, sel_len};
+
+  // ==========================================================================
+  // Stage 3 registers
+  // ==========================================================================
+  reg s3_valid_reg;
+  reg [PORT_W-1:0] s3_port_reg;
+  reg [QID_W-1:0] s3_local_reg;
+  reg [GRP_W-1:0] s3_group_reg;
+  reg [SLOT_W-1:0] s3_slot_reg;
+  reg s3_nc_reg;
+  reg s3_pick_reg;
+  reg s3_g_fill_reg;
+  reg s3_q_fill_reg;
+  reg s3_g_move_reg;
+  reg s3_q_move_reg;
+  reg s3_wrap_reg;
+  reg [DEF_W-1:0] s3_q_deficit_reg;
+  reg [DEF_W-1:0] s3_g_deficit_reg;
+  reg [QNT_W-1:0] s3_q_operand_reg;
+  reg [QNT_W-1:0] s3_g_operand_reg;
+
+  wire s3_valid_en = sel_valid | s3_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) s3_valid_reg <= 1'b0;
+    else if (s3_valid_en) s3_valid_reg <= sel_valid;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_nc_reg     <= 1'b0;
+      s3_pick_reg   <= 1'b0;
+      s3_g_fill_reg <= 1'b0;
+      s3_q_fill_reg <= 1'b0;
+      s3_g_move_reg <= 1'b0;
+      s3_q_move_reg <= 1'b0;
+      s3_wrap_reg   <= 1'b0;
+    end else if (sel_valid) begin
+      s3_nc_reg     <= step_nc;
+      s3_pick_reg   <= step_pick;
+      s3_g_fill_reg <= step_g_fill;
+      s3_q_fill_reg <= step_q_fill;
+      s3_g_move_reg <= step_g_move;
+      s3_q_move_reg <= step_q_move;
+      s3_wrap_reg   <= step_wrap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid) begin
+      s3_port_reg      <= sel_port;
+      s3_local_reg     <= local_queue;
+      s3_group_reg     <= step_group;
+      s3_slot_reg      <= step_slot;
+      s3_q_deficit_reg <= port_q_deficit[step_local*DEF_W+:DEF_W];
+      s3_g_deficit_reg <= port_g_deficit[step_group*DEF_W+:DEF_W];
+      s3_q_operand_reg <= step_q_fill ? sel_q_quantum : sel_len_wide;
+      s3_g_operand_reg <= step_g_fill ? sel_g_quantum : sel_len_wide;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: qualify, pick and update
+  // ==========================================================================
+  // Pause, drop mode and credit can change after the step was chosen, so the
+  // pick is checked against the status of its own cycle. A refused pick
+  // commits nothing and the port is simply evaluated again.
+  wire [GQ_W-1:0] s3_port_wide = {{(GQ_W - PORT_W) {1'b0}}, s3_port_reg};
+  wire [GQ_W-1:0] s3_queue = s3_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, s3_local_reg};
+  wire            s3_take = s3_nc_reg | s3_pick_reg;
+  wire            s3_ok = q_elig[s3_queue] & port_ready[s3_port_reg];
+  wire            s3_commit = s3_valid_reg & (~s3_take | s3_ok);
+
+  assign pick_valid = s3_valid_reg & s3_take & s3_ok;
+  assign pick_queue = s3_queue;
+
+  // Deficit arithmetic: a pick subtracts the head length, a fill adds the quantum
+  wire [DEF_W-1:0] s3_q_operand_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_q_operand_reg};
+  wire [DEF_W-1:0] s3_g_operand_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_g_operand_reg};
+  wire [     DEF_W-1:0] q_sum =
+      s3_q_deficit_reg + (s3_q_operand_ext ^ {DEF_W{s3_pick_reg}}) + {{(DEF_W - 1) {1'b0}}, s3_pick_reg};
+  wire [     DEF_W-1:0] g_sum =
+      s3_g_deficit_reg + (s3_g_operand_ext ^ {DEF_W{s3_pick_reg}}) + {{(DEF_W - 1) {1'b0}}, s3_pick_reg};
+
+  wire q_write = s3_commit & (s3_pick_reg | s3_q_fill_reg);
+  wire g_write = s3_commit & (s3_pick_reg | s3_g_fill_reg);
+  wire [GQ_W-1:0] q_write_index = s3_queue;
+  wire [GQ_W-1:0] g_write_index = s3_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s3_group_reg};
+
+  // ==========================================================================
+  // Stage 4: status catch-up
+  // ==========================================================================
+  reg s4_valid_reg;
+  reg [PORT_W-1:0] s4_port_reg;
+
+  wire s4_valid_en = pick_valid | s4_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) s4_valid_reg <= 1'b0;
+    else if (s4_valid_en) s4_valid_reg <= pick_valid;
+  end
+
+  always @(posedge clk) begin
+    if (pick_valid) s4_port_reg <= s3_port_reg;
+  end
+
+  // ==========================================================================
+  // Port hazard window
+  // ==========================================================================
+  // A port is not evaluated while its step is in stage 2 or 3, nor in the
+  // cycle after its pick. From then on queue and port status show the pick and
+  // the DRR state holds its update, so no bypass is needed. A port can still
+  // be evaluated every 4 cycles.
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_busy
+      assign port_busy[p] = (sel_valid & (sel_port == p)) |
+                            (s3_valid_reg & (s3_port_reg == p)) |
+                            (s4_valid_reg & (s4_port_reg == p));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Shadow quanta
+  // ==========================================================================
+  wire [NUM_PORTS-1:0] port_backlog;
+  wire [NUM_PORTS-1:0] port_wrap;
+  wire [NUM_PORTS-1:0] apply_now;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_apply
+      assign port_backlog[p] = |q_nonempty[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
+      assign port_wrap[p]    = s3_commit & s3_g_move_reg & s3_wrap_reg & (s3_port_reg == p);
+      assign apply_now[p]    = apply_pending_reg[p] & (~port_backlog[p] | port_wrap[p]);
+    end
+  endgenerate
+
+  // Reset counts as an apply, so the reset shadow values are copied in the
+  // first cycle after reset, while no queue is backlogged.
+  wire [NUM_PORTS-1:0] apply_pending_next = cfg_apply | (apply_pending_reg & ~apply_now);
+  wire                 apply_pending_en = |(cfg_apply | apply_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) apply_pending_reg <= {NUM_PORTS{1'b1}};
+    else if (apply_pending_en) apply_pending_reg <= apply_pending_next;
+  end
+
+  // ==========================================================================
+  // Queue state
+  // ==========================================================================
+  generate
+    for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
+      if ((q % QUEUES_PER_PORT) == NC_QUEUE) begin : g_nc
+        assign q_deficit[q*DEF_W+:DEF_W] = {DEF_W{1'b0}};
+        assign q_quantum[q*QNT_W+:QNT_W] = {QNT_W{1'b0}};
+      end else begin : g_drr
+        reg  [DEF_W-1:0] deficit_reg;
+        reg  [QNT_W-1:0] quantum_reg;
+
+        // A positive deficit is dropped when the queue empties, in any port.
+        wire             hit = q_write & (q_write_index == q);
+        wire             clear = q_pos[q] & ~q_nonempty[q];
+        wire             deficit_en = hit | clear;
+        wire [DEF_W-1:0] deficit_next = hit ? q_sum : {DEF_W{1'b0}};
+
+        always @(posedge clk) begin
+          if (!rst_n) deficit_reg <= {DEF_W{1'b0}};
+          else if (deficit_en) deficit_reg <= deficit_next;
+        end
+
+        always @(posedge clk) begin
+          if (apply_now[q/QUEUES_PER_PORT]) quantum_reg <= cfg_q_quantum[q*QNT_W+:QNT_W];
+        end
+
+        assign q_deficit[q*DEF_W+:DEF_W] = deficit_reg;
+        assign q_quantum[q*QNT_W+:QNT_W] = quantum_reg;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Group state
+  // ==========================================================================
+  generate
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
+      localparam FIRST = (g % CLASS_GROUPS) * QUEUES_PER_GRP;
+      localparam DRR_QUEUES = (FIRST + QUEUES_PER_GRP > NC_QUEUE) ? NC_QUEUE - FIRST : QUEUES_PER_GRP;
+      localparam BASE = (g / CLASS_GROUPS) * QUEUES_PER_PORT + FIRST;
+
+      reg  [ DEF_W-1:0] deficit_reg;
+      reg  [ QNT_W-1:0] quantum_reg;
+      reg  [SLOT_W-1:0] ptr_reg;
+
+      wire              backlog = |q_nonempty[BASE+:DRR_QUEUES];
+      wire              hit = g_write & (g_write_index == g);
+      wire              clear = g_pos[g] & ~backlog;
+      wire              deficit_en = hit | clear;
+      wire [ DEF_W-1:0] deficit_next = hit ? g_sum : {DEF_W{1'b0}};
+
+      always @(posedge clk) begin
+        if (!rst_n) deficit_reg <= {DEF_W{1'b0}};
+        else if (deficit_en) deficit_reg <= deficit_next;
+      end
+
+      always @(posedge clk) begin
+        if (apply_now[g/CLASS_GROUPS]) quantum_reg <= cfg_g_quantum[g*QNT_W+:QNT_W];
+      end
+
+      wire ptr_en = s3_commit & s3_q_move_reg & (g_write_index == g);
+
+      always @(posedge clk) begin
+        if (!rst_n) ptr_reg <= {SLOT_W{1'b0}};
+        else if (ptr_en) ptr_reg <= s3_slot_reg;
+      end
+
+      assign g_deficit[g*DEF_W+:DEF_W] = deficit_reg;
+      assign g_quantum[g*QNT_W+:QNT_W] = quantum_reg;
+      assign q_ptr[g*SLOT_W+:SLOT_W]   = ptr_reg;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Port state
+  // ==========================================================================
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+      reg  [GRP_W-1:0] ptr_reg;
+
+      wire             ptr_en = s3_commit & s3_g_move_reg & (s3_port_reg == p);
+
+      always @(posedge clk) begin
+        if (!rst_n) ptr_reg <= {GRP_W{1'b0}};
+        else if (ptr_en) ptr_reg <= s3_group_reg;
+      end
+
+      assign g_ptr[p*GRP_W+:GRP_W] = ptr_reg;
+
+      // The DRR of a port is stuck while its current group has a positive
+      // deficit and that group's current queue is in flight with a positive
+      // deficit. Such a port is left out of the calendar search.
+      wire [GRP_W-1:0] cur_group = ptr_reg;
+      wire [CLASS_GROUPS*SLOT_W-1:0] port_q_ptr = q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W];
+      wire [CLASS_GROUPS-1:0] port_g_pos = g_pos[p*CLASS_GROUPS+:CLASS_GROUPS];
+      wire [QUEUES_PER_PORT-1:0] port_q_hold = q_hold[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
+      wire [SLOT_W-1:0] cur_slot = port_q_ptr[cur_group*SLOT_W+:SLOT_W];
+      wire [QID_W-1:0] cur_local;
+
+      if (CLASS_GROUPS > 1 && QUEUES_PER_GRP > 1) begin : g_cur_both
+        assign cur_local = {cur_group, cur_slot};
+      end else if (CLASS_GROUPS > 1) begin : g_cur_group
+        assign cur_local = cur_group[QID_W-1:0];
+      end else begin : g_cur_slot
+        assign cur_local = cur_slot[QID_W-1:0];
+      end
+
+      assign port_stuck[p] = port_g_pos[cur_group] & port_q_hold[cur_local];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,139 @@
+// ============================================================================
+// rp_sched_step.v : one HDRR step for the chosen port
+// ============================================================================
+module rp_sched_step #(
+    parameter QUEUES_PER_PORT = 8,
+    parameter CLASS_GROUPS    = 4,
+    parameter GRP_W           = 2,
+    parameter SLOT_W          = 1
+) (
+    input  wire [    QUEUES_PER_PORT-1:0] q_elig,
+    input  wire [    QUEUES_PER_PORT-1:0] q_hold,
+    input  wire [    QUEUES_PER_PORT-1:0] q_pos,
+    input  wire [       CLASS_GROUPS-1:0] g_pos,
+    input  wire [              GRP_W-1:0] g_ptr,
+    input  wire [CLASS_GROUPS*SLOT_W-1:0] q_ptr,
+    output reg                            step_nc,
+    output reg                            step_pick,
+    output reg                            step_g_fill,
+    output reg                            step_q_fill,
+    output reg                            step_g_move,
+    output reg                            step_q_move,
+    output reg                            step_wrap,
+    output reg  [              GRP_W-1:0] step_group,
+    output reg  [             SLOT_W-1:0] step_slot
+);
+
+  localparam QUEUES_PER_GRP = QUEUES_PER_PORT / CLASS_GROUPS;
+  localparam NC_QUEUE = QUEUES_PER_PORT - 1;
+
+  // ==========================================================================
+  // Queue level, every group in parallel
+  // ==========================================================================
+  wire [       CLASS_GROUPS-1:0] grp_cand;
+  wire [       CLASS_GROUPS-1:0] grp_stay;
+  wire [       CLASS_GROUPS-1:0] grp_hold;
+  wire [       CLASS_GROUPS-1:0] grp_next_pos;
+  wire [       CLASS_GROUPS-1:0] grp_next_elig;
+  wire [CLASS_GROUPS*SLOT_W-1:0] grp_next;
+
+  genvar g;
+  generate
+    for (g = 0; g < CLASS_GROUPS; g = g + 1) begin : g_group
+      // The network-control queue takes no part in the DRR.
+      wire [QUEUES_PER_GRP-1:0] drr_mask;
+      genvar s;
+      for (s = 0; s < QUEUES_PER_GRP; s = s + 1) begin : g_slot
+        assign drr_mask[s] = (g * QUEUES_PER_GRP + s) != NC_QUEUE;
+      end
+
+      wire [QUEUES_PER_GRP-1:0] elig = q_elig[g*QUEUES_PER_GRP+:QUEUES_PER_GRP] & drr_mask;
+      wire [QUEUES_PER_GRP-1:0] hold = q_hold[g*QUEUES_PER_GRP+:QUEUES_PER_GRP] & drr_mask;
+      wire [QUEUES_PER_GRP-1:0] pos = q_pos[g*QUEUES_PER_GRP+:QUEUES_PER_GRP];
+      wire [QUEUES_PER_GRP-1:0] cand = elig | hold;
+      wire [        SLOT_W-1:0] ptr = q_ptr[g*SLOT_W+:SLOT_W];
+      wire [        SLOT_W-1:0] next;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Only the index of the next queue is needed.
+      rp_sched_rr #(
+          .WIDTH  (QUEUES_PER_GRP),
+          .INDEX_W(SLOT_W)
+      ) u_queue_rr (
+          .mask (cand),
+          .last (ptr),
+          .found(grp_cand[g]),
+          .wrap (),
+          .grant(),
+          .index(next)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign grp_stay[g]                = elig[ptr] & pos[ptr];
+      assign grp_hold[g]                = hold[ptr];
+      assign grp_next_pos[g]            = pos[next];
+      assign grp_next_elig[g]           = elig[next];
+      assign grp_next[g*SLOT_W+:SLOT_W] = next;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Group level
+  // ==========================================================================
+  wire [GRP_W-1:0] g_next;
+  wire             g_found;
+  wire             g_next_wrap;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the index of the next group is needed.
+  rp_sched_rr #(
+      .WIDTH  (CLASS_GROUPS),
+      .INDEX_W(GRP_W)
+  ) u_group_rr (
+      .mask (grp_cand),
+      .last (g_ptr),
+      .found(g_found),
+      .wrap (g_next_wrap),
+      .grant(),
+      .index(g_next)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire              g_stay = g_pos[g_ptr] & grp_cand[g_ptr];
+  wire [ GRP_W-1:0] g_sel = g_stay ? g_ptr : g_next;
+  wire [SLOT_W-1:0] sel_ptr = q_ptr[g_sel*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] sel_next = grp_next[g_sel*SLOT_W+:SLOT_W];
+
+  // ==========================================================================
+  // Step decision
+  // ==========================================================================
+  // A queue or group in flight with a positive deficit keeps the pointer, so a
+  // step that lands on one moves the pointer there and picks nothing.
+  always @* begin
+    step_nc     = q_elig[NC_QUEUE];
+    step_pick   = 1'b0;
+    step_g_fill = 1'b0;
+    step_q_fill = 1'b0;
+    step_g_move = 1'b0;
+    step_q_move = 1'b0;
+    step_wrap   = 1'b0;
+    step_group  = g_sel;
+    step_slot   = sel_ptr;
+
+    if (!step_nc && g_found) begin
+      step_g_move = !g_stay;
+      step_wrap   = !g_stay & g_next_wrap;
+      if (!g_stay && !g_pos[g_next]) begin
+        step_g_fill = 1'b1;
+      end else if (grp_stay[g_sel]) begin
+        step_pick = 1'b1;
+      end else if (!grp_hold[g_sel]) begin
+        step_q_move = 1'b1;
+        step_slot   = sel_next;
+        step_pick   = grp_next_pos[g_sel] & grp_next_elig[g_sel];
+        step_q_fill = !grp_next_pos[g_sel];
+      end
+    end
+  end
+
+endmodule
