@@ -2,6 +2,7 @@
 rp_ram_sp.v
 rp_fifo.v
 rp_reg_slice.v
+rp_admit_rel.v
 rp_admit.v
 rp_bufmgr_grant.v
 rp_bufmgr_freelist.v
@@ -15,7 +16,12 @@ rp_deq_arb.v
 rp_deq_ctx.v
 rp_deq_port.v
 rp_deq.v
+rp_sched_rr.v
+rp_sched_step.v
+rp_sched_cal.v
+rp_sched_drr.v
 rp_sched.v
 rp_pfcwd.v
+rp_csr_counter.v
 rp_csr.v
 rp_tm.v
