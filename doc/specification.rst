@@ -140,9 +140,24 @@ released when its entry leaves the queue, at the pick or in a flush.
 
 Decisions are pipelined, and a decision in flight is visible to the next
 request, so the result equals processing in request order. A release is
-applied in the cycle it arrives.
+applied in the cycle it arrives, and a decision sees every release that
+arrived before its decision cycle. When a release and a charge meet on one
+group in one cycle, the release is taken from the stored counts first and the
+charge is placed after it.
 
-4.4 XOFF
+4.4 Drop and mark counting
+--------------------------
+
+A packet dropped whole (on ingress, by the copy pool, or because no destination
+passed) counts one drop on every requested destination queue. A partly
+admitted packet counts a drop only on the destinations that failed. A
+malformed request counts only as a malformed drop. A lossless drop is a drop of
+a lossless group's packet on ingress or by the copy pool, and a packet whose
+every destination failed its egress check is not a lossless drop. A copy-pool
+drop of a lossless packet counts as a lossless drop and not as a copy-pool
+drop. Marks count once per marked destination.
+
+4.5 XOFF
 --------
 
 The XOFF of a lossless group is asserted when its ``shared_used`` reaches its
@@ -151,7 +166,7 @@ falls to its XON level and the headroom is empty. Lossy groups never assert
 XOFF. A group whose port and priority has a queue in drop mode has its XOFF
 held low at the port.
 
-4.5 Grants and appends
+4.6 Grants and appends
 ----------------------
 
 rp_bufmgr takes admitted packets in order and grants one cell pointer per cycle
@@ -276,7 +291,7 @@ backlogged.
 
 ``pause_rx`` stops every queue of the port whose priority it names, unless the
 queue is in drop mode. The MACs own the 802.1Qbb framing and the pause timers.
-``xoff_tx`` carries the XOFF of each lossless group (section 4.4).
+``xoff_tx`` carries the XOFF of each lossless group (section 4.5).
 
 7.2 Storm detection
 -------------------
@@ -329,7 +344,13 @@ reserve. A lossless multicast arrival that brings the free copies below the
 copy XOFF level asserts XOFF for its ingress port and priority until the free
 copies rise above the copy XON level, and lossless arrivals after that may use
 the reserve. Only a lossless packet that finds the reserve used up is dropped,
-as a lossless drop.
+as a lossless drop. In numbers, with k admitted destinations and F free copies,
+a lossy packet passes while F - k is above the reserve, and a lossless packet
+passes while k is at most F. The copy XOFF of a group is set by any lossless
+multicast arrival of that group that leaves fewer free copies than the copy
+XOFF level, admitted or not, and every copy XOFF clears when the free copies
+exceed the copy XON level. Copy XOFF drives ``xoff_tx`` and does not change
+where cells are placed.
 
 9 Low Power
 ===========
