@@ -157,14 +157,14 @@ a credit, and every cell takes one credit.
 
 .. table:: Credits, pause and XOFF
 
-   ==============  ===================  ===  ================================================
-   Signal          Width                Dir  Description
-   ==============  ===================  ===  ================================================
-   credit_return   NUM_PORTS            in   Pulse: the MAC of port p returns one cell credit
-   pause_rx        NUM_PORTS * 8        in   Level: port p has received pause on priority i
-   xoff_tx         NUM_PORTS * 8        out  Level: the MAC of port p must send pause on i
-   stat_sched_eval 1                    out  The scheduler evaluates a port this cycle
-   ==============  ===================  ===  ================================================
+   ===============  ===================  ===  ================================================
+   Signal           Width                Dir  Description
+   ===============  ===================  ===  ================================================
+   credit_return    NUM_PORTS            in   Pulse: the MAC of port p returns one cell credit
+   pause_rx         NUM_PORTS * 8        in   Level: port p has received pause on priority i
+   xoff_tx          NUM_PORTS * 8        out  Level: the MAC of port p must send pause on i
+   stat_sched_eval  1                    out  The scheduler evaluates a port this cycle
+   ===============  ===================  ===  ================================================
 
 Bit p * 8 + i of ``pause_rx`` and ``xoff_tx`` belongs to port p and priority
 i. Each port starts with ``CREDITS_PER_PORT`` credits (16), the depth of the
@@ -369,8 +369,8 @@ queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are
    port_ctx_one     rp_deq has at least one free packet context for the port
    port_ctx_two     rp_deq has both packet contexts of the port free
    port_credit      The port holds at least one credit
-   q_paused         pause_rx of the queue's port and priority is high, or sticky, and the queue
-                    is not in drop mode
+   q_paused         pause_rx of the queue's port and priority was high in the previous cycle, and
+                    the queue is not in drop mode
    q_dropmode       The queue is in drop mode
    ===============  ==============================================================================
 
@@ -408,3 +408,204 @@ The simulation models of the RAM macros count every cycle in which a macro's
 chip enable is high, in the SystemVerilog package ``rp_sim_stats``
 (``ram_enables``, a 64-bit count). The testbench reads this count and
 ``stat_sched_eval`` for the low-power measurements.
+
+8 Registers
+===========
+
+The registers are 32 bits wide and sit on the APB4 port at the byte offsets
+below. ``s_apb_paddr[1:0]`` and ``s_apb_pprot`` are ignored. Every access
+takes exactly one wait state. The register is read or written in the first
+cycle of the access phase, and ``s_apb_pready`` is high in the second.
+``s_apb_pslverr`` is high, with ``s_apb_pready``, for an access to an
+unmapped offset and for a write to a read-only register. Such an access
+changes nothing, and a read of an unmapped offset returns 0. An entry of an
+array at or past the build's count is unmapped. A field narrower than 32 bits
+sits at bit 0, the bits above it read as 0 and writes to them are discarded.
+
+8.1 Access types
+----------------
+
+The access types used in the map are listed below.
+
+.. table:: Access types
+
+   ====  =====  =========================================================
+   Type  Read   Write
+   ====  =====  =========================================================
+   RO    Value  Error, no effect
+   RW    Value  Each byte with its s_apb_pstrb bit set is written
+   WO    0      Each strobed bit written as 1 acts once
+   CNT   Count  Any write clears the count, whatever its data and strobes
+   W1C   Flags  Each strobed bit written as 1 clears its flag
+   ====  =====  =========================================================
+
+Three field widths depend on the build and are used in the tables that follow.
+
+.. table:: Build-dependent field widths
+
+   ========  ==============================  =======  =======  ======
+   Width     Definition                      Build A  Build B  Formal
+   ========  ==============================  =======  =======  ======
+   CNT_W     clog2(NUM_CELLS) + 1            15       15       6
+   COPY_W1   clog2(COPY_ENTRIES) + 1         13       13       4
+   PORT_W    clog2(NUM_PORTS)                5        2        2
+   ========  ==============================  =======  =======  ======
+
+8.2 Block registers
+-------------------
+
+The block registers are listed below with their reset values per build.
+
+.. table:: Block registers
+
+   ======  ===============  ====  =============  ==========  ==========  ==========  ===========================================
+   Offset  Name             Type  Bits           Build A     Build B     Formal      Content
+   ======  ===============  ====  =============  ==========  ==========  ==========  ===========================================
+   0x0000  ID               RO    31:0           0x52505400  0x52505401  0x52505402  0x52505400 plus BUILD
+   0x0004  SIZES            RO    23:0           0x040812    0x041004    0x010204    NUM_PORTS [7:0], QUEUES_PER_PORT [15:8],
+                                                                                     CLASS_GROUPS [23:16]
+   0x0010  LOSSLESS         RW    7:0            0x18        0x18        0x18        Bit i set makes priority i lossless
+   0x0014  SHARED_SIZE      RW    CNT_W-1:0      12352       15488       16          Shared pool size in cells
+   0x0018  WD_CTRL          RW    0              1           1           1           Watchdog enable
+   0x001C  WD_DETECT        RW    15:0           100         100         4           Detection time in ticks
+   0x0020  WD_RESTORE       RW    15:0           200         200         8           Restore time in ticks
+   0x0024  WD_TIMEBASE      RW    15:0           384         384         1           Cycles per tick
+   0x0028  COPY_RESERVE     RW    COPY_W1-1:0    64          64          1           Copy entries kept for lossless arrivals
+   0x002C  COPY_XOFF        RW    COPY_W1-1:0    256         256         2           Free copies below which XOFF is asserted
+   0x0030  COPY_XON         RW    COPY_W1-1:0    512         512         4           Free copies above which XOFF is released
+   0x0034  CAL_LEN          RW    6:0            42          4           4           Calendar length, 1 to 64
+   0x0038  APPLY            WO    NUM_PORTS-1:0  0           0           0           Bit p applies the shadow quanta of port p
+   0x0040  MALFORMED_DROPS  CNT   31:0           0           0           0           Malformed requests
+   0x0044  LOSSLESS_DROPS   CNT   31:0           0           0           0           Lossless drops
+   0x0048  COPY_DROPS       CNT   31:0           0           0           0           Copy-pool drops
+   0x004C  CREDIT_OVERFLOW  W1C   NUM_PORTS-1:0  0           0           0           Bit p is set by a credit overflow on port p
+   0x0050  SHARED_USED      RO    CNT_W-1:0      live        live        live        Shared pool cells in use
+   0x0054  FREE_CELLS       RO    CNT_W-1:0      live        live        live        Cells on the free list
+   ======  ===============  ====  =============  ==========  ==========  ==========  ===========================================
+
+A write to APPLY raises ``cfg_apply`` for one cycle with the written bits,
+and the scheduler copies each named port's shadow quanta at its next round
+boundary. A calendar length outside 1 to 64 is not supported. SHARED_USED and
+FREE_CELLS are sampled in the cycle of the access.
+
+The reset values fit the buffer. Every priority group of every port has a
+minimum of 8 cells and every lossless group a headroom of 80, so
+SHARED_SIZE is NUM_CELLS - NUM_PORTS * 8 * 8 - NUM_PORTS * 2 * 80. The formal
+build has 32 cells, so its minimum is 0, its headroom 2 and its shared pool 16.
+
+8.3 Arrays
+----------
+
+The arrays below hold one 32-bit register per entry, at the base offset plus
+4 times the entry index. Profile i field f sits at 0x0080 + 16 * i + 4 * f.
+
+.. table:: Register arrays
+
+   ======  ==========  ===============  ====  ==========  =======================  =================================================
+   Base    Name        Entries          Type  Bits        Reset                    Content
+   ======  ==========  ===============  ====  ==========  =======================  =================================================
+   0x0080  PROFILE     16 (4 x 4)       RW    CNT_W-1:0   See below                MIN, HDRM, XOFF and XON of profiles 0 to 3
+   0x0100  PRIO_MAP    QUEUES_PER_PORT  RW    2:0         q * 8 / QUEUES_PER_PORT  Priority of queue index q
+   0x0200  CAL_SLOT    64               RW    PORT_W-1:0  See section 8.5          Port of calendar slot s
+   0x0400  PG_PROFILE  NUM_PORTS        RW    15:0        0x0140                   Profile of ingress group (p, i) in bits [2i+1:2i]
+   0x0800  G_QUANTUM   NUM_GROUPS       RW    16:0        9216                     Shadow quantum of group g in bytes
+   0x1000  Q_QUANTUM   NUM_QUEUES       RW    16:0        9216                     Shadow quantum of queue q in bytes
+   0x1400  Q_ALPHA     NUM_QUEUES       RW    2:0         5                        Alpha is 2 ** (value - 4)
+   0x1800  Q_MARK      NUM_QUEUES       RW    CNT_W-1:0   NUM_CELLS                Mark level in cells
+   0x2000  Q_DROPS     NUM_QUEUES       CNT   31:0        0                        Admission drops and drop-mode append drops
+   0x2400  Q_MARKS     NUM_QUEUES       CNT   31:0        0                        ECN marks
+   0x2800  Q_STORMS    NUM_QUEUES       CNT   31:0        0                        Storms declared
+   0x2C00  Q_RESTORES  NUM_QUEUES       CNT   31:0        0                        Restores
+   ======  ==========  ===============  ====  ==========  =======================  =================================================
+
+Groups and queues are indexed globally (port * CLASS_GROUPS + group and port *
+QUEUES_PER_PORT + queue). The reset PG_PROFILE value selects profile 1 for the
+lossless priorities 3 and 4 and profile 0 for the others. The reset PRIO_MAP
+is the identity in build A and q / 2 in build B. The reset Q_MARK never marks.
+
+The profile reset values are given in the next table. Profile 0 is lossy,
+profile 1 lossless, and profiles 2 and 3 reset to 0.
+
+.. table:: Profile reset values
+
+   =======  =====  ======  ===========  ===========  ======
+   Profile  Field  Offset  Build A      Build B      Formal
+   =======  =====  ======  ===========  ===========  ======
+   0        MIN    0x0080  8            8            0
+   0        HDRM   0x0084  0            0            0
+   0        XOFF   0x0088  0            0            0
+   0        XON    0x008C  0            0            0
+   1        MIN    0x0090  8            8            0
+   1        HDRM   0x0094  80           80           2
+   1        XOFF   0x0098  256          256          4
+   1        XON    0x009C  192          192          2
+   =======  =====  ======  ===========  ===========  ======
+
+8.4 Counters and flags
+----------------------
+
+Every counter is 32 bits wide and saturates at 0xFFFFFFFF. A read returns
+the count before any increment in the cycle of the access. A write clears the
+count, and an increment in the cycle of the clearing write is lost. Q_DROPS
+adds 2 in a cycle in which both ``evt_q_drop`` and ``evt_q_flush_drop`` are
+high for its queue. A CREDIT_OVERFLOW flag that is set by an overflow in the
+cycle of its clearing write stays set.
+
+8.5 Reset calendar
+------------------
+
+Build B and the formal build reset to 4 slots, slot s naming port s. Build A
+resets to 42 slots. Each 10 GbE port (0 to 15) has 2 slots, about 21 slots
+apart, and each 25 GbE port (16 and 17) has 5 slots, 8 or 9 slots apart.
+Slots from CAL_LEN to 63 reset to port 0. The build A slots are listed below.
+
+.. table:: Build A reset calendar
+
+   =========  ============================
+   Slots      Ports
+   =========  ============================
+   0 to 6     0, 1, 2, 3, 16, 4, 5
+   7 to 13    6, 17, 7, 8, 9, 16, 10
+   14 to 20   11, 12, 17, 13, 14, 15, 16
+   21 to 27   0, 1, 2, 3, 17, 4, 5
+   28 to 34   6, 16, 7, 8, 9, 17, 10
+   35 to 41   11, 12, 16, 13, 14, 15, 17
+   =========  ============================
+
+8.6 Watchdog
+------------
+
+The watchdog visits the queues in global order with one scan pointer. It
+visits one queue per cycle while the sticky pause bit of any lossless
+priority is set, and one queue per 16 cycles otherwise. Time is counted in
+ticks of WD_TIMEBASE cycles (a value of 0 or 1 gives one tick per cycle). In
+the rules below, T is the tick length in cycles and P is NUM_QUEUES.
+
+The sticky pause bit of a port and lossless priority is set in every cycle
+in which its ``pause_rx`` bit is high. The visit of the port's first queue
+arms the bits that are set at that moment. The visit of the port's last queue
+clears the armed bits that no pause has set again since the first visit. A
+visit counts a queue as paused when its sticky bit is set, so a pause of a
+single cycle is seen by every queue of its port and priority at its next visit.
+``q_paused`` of a queue is high in the cycle after its ``pause_rx`` bit or its
+sticky bit is high, unless the queue is in drop mode in that cycle.
+
+A queue is watched while it is lossless, backlogged (``q_nonempty``) and
+paused. The first visit that finds it so takes a start stamp. A pick of the
+queue, or a visit that finds it empty, unpaused or not lossless, drops the
+stamp. A storm is declared at a visit that finds the stamp at least WD_DETECT
+ticks old. For a queue that stays backlogged and unpicked under a continuous
+pause from cycle t, the storm event comes in a cycle from
+t + (WD_DETECT - 1) * T + 1 to t + WD_DETECT * T + 2 * P.
+
+A storm sets ``q_dropmode`` and pulses ``evt_q_storm`` in the same cycle. From
+that cycle ``xoff_block`` is high for the queue's port and priority and
+``q_paused`` is low. The queue is restored at a visit where its pause has been
+absent for at least WD_RESTORE ticks, counted from the first visit that found
+it absent, and ``q_flush_pending`` is low. This is never earlier than the
+second visit after the storm. The restore clears ``q_dropmode`` and pulses
+``evt_q_restore`` in the same cycle.
+
+While WD_CTRL is 0 no storm is declared and no start stamp is kept. Queues
+already in drop mode are still restored. WD_DETECT and WD_RESTORE must not exceed
+32,767 ticks, because stamps are compared modulo 2 ** 16.

@@ -23,5 +23,6 @@ rp_sched_drr.v
 rp_sched.v
 rp_pfcwd.v
 rp_csr_counter.v
+rp_csr_queue.v
 rp_csr.v
 rp_tm.v

@@ -1,0 +1,75 @@
+// ============================================================================
+// rp_csr_chk.sv : register bus protocol assertions
+// ============================================================================
+`include "rp_tm_defs.vh"
+
+module rp_csr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pready,
+    input logic s_apb_pslverr
+);
+
+  localparam MAX_WAITS = 1;
+
+  // ==========================================================================
+  // Wait-state count
+  // ==========================================================================
+  logic [1:0] wait_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_count <= '0;
+    else if (s_apb_psel && s_apb_penable && !s_apb_pready) wait_count <= wait_count + 1'b1;
+    else wait_count <= '0;
+  end
+
+  // ==========================================================================
+  // Slave response
+  // ==========================================================================
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable |-> wait_count <= MAX_WAITS)
+  else $error("rp_csr: PREADY later than %0d wait state", MAX_WAITS);
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> s_apb_psel && s_apb_penable)
+  else $error("rp_csr: PREADY outside an access phase");
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready)
+  else $error("rp_csr: PSLVERR without PREADY");
+
+  // The first reset cycle is skipped because the unit's flops are still
+  // unknown there; the top level gates PREADY with rst_n.
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_apb_pready)
+  else $error("rp_csr: PREADY during reset");
+
+  // ==========================================================================
+  // Master protocol
+  // ==========================================================================
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && s_apb_penable && !$past(
+      s_apb_penable
+  ) |-> $past(
+      s_apb_psel
+  ))
+  else $error("rp_csr: access phase without a setup phase");
+
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable)
+  else $error("rp_csr: access phase ended before PREADY");
+
+endmodule
+
+bind rp_csr rp_csr_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr)
+);

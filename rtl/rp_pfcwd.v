@@ -1,0 +1,384 @@
+// ============================================================================
+// rp_pfcwd.v : pause-storm watchdog and queue drop mode
+// ============================================================================
+`include "rp_tm_defs.vh"
+
+module rp_pfcwd #(
+    parameter NUM_PORTS       = 18,
+    parameter QUEUES_PER_PORT = 8,
+    parameter CLASS_GROUPS    = 4,
+    parameter NUM_CELLS       = 16384,
+    parameter COPY_ENTRIES    = 4096
+) (
+    clk,
+    rst_n,
+    pause_rx,
+    pick_valid,
+    pick_queue,
+    q_nonempty,
+    q_flush_pending,
+    q_paused,
+    q_dropmode,
+    xoff_block,
+    cfg_lossless_mask,
+    cfg_prio_map,
+    cfg_wd_enable,
+    cfg_wd_detect,
+    cfg_wd_restore,
+    cfg_wd_timebase,
+    evt_q_storm,
+    evt_q_restore
+);
+
+  // Shared width table, not every entry is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rp_tm_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_PG-1:0] pause_rx;
+  input wire pick_valid;
+  input wire [GQ_W-1:0] pick_queue;
+  input wire [NUM_QUEUES-1:0] q_nonempty;
+  input wire [NUM_QUEUES-1:0] q_flush_pending;
+
+  output wire [NUM_QUEUES-1:0] q_paused;
+  output wire [NUM_QUEUES-1:0] q_dropmode;
+  output wire [NUM_PG-1:0] xoff_block;
+
+  input wire [`RP_NUM_PRIO-1:0] cfg_lossless_mask;
+  input wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map;
+  input wire cfg_wd_enable;
+  input wire [`RP_WD_TIME_W-1:0] cfg_wd_detect;
+  input wire [`RP_WD_TIME_W-1:0] cfg_wd_restore;
+  input wire [`RP_WD_BASE_W-1:0] cfg_wd_timebase;
+
+  output wire [NUM_QUEUES-1:0] evt_q_storm;
+  output wire [NUM_QUEUES-1:0] evt_q_restore;
+
+  localparam TIME_W = `RP_WD_TIME_W;
+  localparam BASE_W = `RP_WD_BASE_W;
+  localparam NUM_PRIO = `RP_NUM_PRIO;
+  localparam PRIO_W = `RP_PRIO_W;
+  localparam SLOW_GAP_W = 4;
+  localparam [SLOW_GAP_W-1:0] SLOW_GAP_LAST = {SLOW_GAP_W{1'b1}};
+  localparam QUEUE_SLOTS = 1 << GQ_W;
+  localparam PORT_SLOTS = 1 << PORT_W;
+  localparam LAST_PORT_INDEX = NUM_PORTS - 1;
+  localparam [PORT_W-1:0] LAST_PORT = LAST_PORT_INDEX[PORT_W-1:0];
+  localparam [QID_W-1:0] LAST_QUEUE = NC_QUEUE[QID_W-1:0];
+  localparam [GQ_W-1:0] QUEUE_STRIDE = QUEUES_PER_PORT[GQ_W-1:0];
+
+  // ==========================================================================
+  // Time base
+  // ==========================================================================
+  // Time stands still while no stamp is held and no lossless priority is
+  // paused. Only differences between stamps and the present time are used,
+  // and fast scan starts the clock before the first stamp is taken.
+  reg  [BASE_W-1:0] base_reg;
+  reg  [TIME_W-1:0] time_reg;
+  wire              timer_en;
+  wire              tick;
+
+  // A time base of 0 or 1 ticks every cycle
+  assign tick = timer_en & (({1'b0, base_reg} + 1'b1) >= {1'b0, cfg_wd_timebase});
+
+  always @(posedge clk) begin
+    if (!rst_n) base_reg <= {BASE_W{1'b0}};
+    else if (timer_en) base_reg <= tick ? {BASE_W{1'b0}} : base_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) time_reg <= {TIME_W{1'b0}};
+    else if (tick) time_reg <= time_reg + 1'b1;
+  end
+
+  // ==========================================================================
+  // Lossless priorities
+  // ==========================================================================
+  wire [NUM_PG-1:0] lossless_pg;
+  wire [NUM_PG-1:0] lossless_pause;
+
+  assign lossless_pg    = {NUM_PORTS{cfg_lossless_mask}};
+  assign lossless_pause   = pause_rx & lossless_pg;
+
+  // ==========================================================================
+  // Scan pointer
+  // ==========================================================================
+  reg  [    PORT_W-1:0] scan_port_reg;
+  reg  [     QID_W-1:0] scan_queue_reg;
+  reg  [SLOW_GAP_W-1:0] gap_reg;
+  reg  [    NUM_PG-1:0] sticky_reg;
+  wire                  fast_scan;
+  wire                  gap_en;
+  wire                  visit;
+  wire                  scan_first;
+  wire                  scan_last;
+  wire [      GQ_W-1:0] scan_global;
+  wire [      GQ_W-1:0] scan_port_wide;
+
+  // One queue a cycle while a lossless priority is paused, else one per 16
+  assign fast_scan      = |(sticky_reg & lossless_pg);
+  assign visit          = fast_scan | (gap_reg == SLOW_GAP_LAST);
+  assign gap_en         = ~fast_scan | (gap_reg != {SLOW_GAP_W{1'b0}});
+  assign scan_first     = (scan_queue_reg == {QID_W{1'b0}});
+  assign scan_last      = (scan_queue_reg == LAST_QUEUE);
+  assign scan_port_wide = {{(GQ_W - PORT_W) {1'b0}}, scan_port_reg};
+  assign scan_global    = scan_port_wide * QUEUE_STRIDE + {{(GQ_W - QID_W) {1'b0}}, scan_queue_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) gap_reg <= {SLOW_GAP_W{1'b0}};
+    else if (gap_en) gap_reg <= visit ? {SLOW_GAP_W{1'b0}} : gap_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) scan_queue_reg <= {QID_W{1'b0}};
+    else if (visit) scan_queue_reg <= scan_last ? {QID_W{1'b0}} : scan_queue_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) scan_port_reg <= {PORT_W{1'b0}};
+    else if (visit & scan_last)
+      scan_port_reg <= (scan_port_reg == LAST_PORT) ? {PORT_W{1'b0}} : scan_port_reg + 1'b1;
+  end
+
+  // ==========================================================================
+  // Sticky pause
+  // ==========================================================================
+  // A lossless pause sets its sticky bit. The visit of the port's first queue
+  // arms the bits set so far, and the visit of its last queue clears the armed
+  // bits that no new pause has set since, so every queue of the port sees
+  // every pause at least once.
+  reg  [           NUM_PRIO-1:0] armed_reg;
+  reg  [           NUM_PRIO-1:0] fresh_reg;
+  wire [           NUM_PRIO-1:0] sticky_port;
+  wire [           NUM_PRIO-1:0] pause_port;
+  wire [           NUM_PRIO-1:0] consume_port;
+  wire [             NUM_PG-1:0] consume;
+  wire [             NUM_PG-1:0] sticky_next;
+  wire                           sticky_en;
+
+  // Vectors read by the scan pointer are padded to a power of two so that
+  // every pointer value selects a defined bit.
+  reg  [PORT_SLOTS*NUM_PRIO-1:0] sticky_padded;
+  reg  [PORT_SLOTS*NUM_PRIO-1:0] pause_padded;
+
+  always @(*) begin
+    sticky_padded             = {(PORT_SLOTS * NUM_PRIO) {1'b0}};
+    sticky_padded[NUM_PG-1:0] = sticky_reg;
+    pause_padded              = {(PORT_SLOTS * NUM_PRIO) {1'b0}};
+    pause_padded[NUM_PG-1:0]  = lossless_pause;
+  end
+
+  assign sticky_port = sticky_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign pause_port = pause_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign consume_port = scan_first ? sticky_port : (armed_reg & ~fresh_reg);
+  assign consume      = (visit & scan_last) ?
+      ({{(NUM_PG - NUM_PRIO) {1'b0}}, consume_port} << (scan_port_reg * NUM_PRIO)) :
+      {NUM_PG{1'b0}};
+  assign sticky_next = lossless_pause | (sticky_reg & ~consume);
+  assign sticky_en = (|lossless_pause) | (|consume);
+
+  always @(posedge clk) begin
+    if (!rst_n) armed_reg <= {NUM_PRIO{1'b0}};
+    else if (visit & scan_first) armed_reg <= sticky_port;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) fresh_reg <= {NUM_PRIO{1'b0}};
+    else if (visit & scan_first) fresh_reg <= pause_port;
+    else if (|pause_port) fresh_reg <= fresh_reg | pause_port;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) sticky_reg <= {NUM_PG{1'b0}};
+    else if (sticky_en) sticky_reg <= sticky_next;
+  end
+
+  // ==========================================================================
+  // Visit
+  // ==========================================================================
+  reg  [ NUM_QUEUES-1:0] dropmode_reg;
+  wire [ NUM_QUEUES-1:0] stamp_valid;
+  wire [     TIME_W-1:0] stamp_value     [0:QUEUE_SLOTS-1];
+  reg  [QUEUE_SLOTS-1:0] backlog_padded;
+  reg  [QUEUE_SLOTS-1:0] flushing_padded;
+  reg  [QUEUE_SLOTS-1:0] dropmode_padded;
+  reg  [QUEUE_SLOTS-1:0] stamped_padded;
+  wire [     PRIO_W-1:0] scan_prio;
+  wire                   scan_paused;
+  wire                   scan_lossless;
+  wire                   scan_backlog;
+  wire                   scan_flushing;
+  wire                   scan_dropmode;
+  wire                   scan_stamped;
+  wire                   scan_picked;
+  wire [     TIME_W-1:0] scan_age;
+  wire                   watch;
+  wire                   storm;
+  wire                   restore;
+  wire                   stamp_load;
+  wire                   stamp_keep;
+
+  assign scan_prio = cfg_prio_map[scan_queue_reg*PRIO_W+:PRIO_W];
+  assign scan_paused = sticky_port[scan_prio];
+  assign scan_lossless = cfg_lossless_mask[scan_prio];
+
+  always @(*) begin
+    backlog_padded                  = {QUEUE_SLOTS{1'b0}};
+    backlog_padded[NUM_QUEUES-1:0]  = q_nonempty;
+    flushing_padded                 = {QUEUE_SLOTS{1'b0}};
+    flushing_padded[NUM_QUEUES-1:0] = q_flush_pending;
+    dropmode_padded                 = {QUEUE_SLOTS{1'b0}};
+    dropmode_padded[NUM_QUEUES-1:0] = dropmode_reg;
+    stamped_padded                  = {QUEUE_SLOTS{1'b0}};
+    stamped_padded[NUM_QUEUES-1:0]  = stamp_valid;
+  end
+
+  assign scan_backlog = backlog_padded[scan_global];
+  assign scan_flushing = flushing_padded[scan_global];
+  assign scan_dropmode = dropmode_padded[scan_global];
+  assign scan_stamped = stamped_padded[scan_global];
+  assign scan_picked = pick_valid & (pick_queue == scan_global);
+  assign scan_age = time_reg - stamp_value[scan_global];
+
+  // Outside drop mode the stamp marks the start of the pause, in drop mode
+  // the start of the pause-free time.
+  assign watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
+      ~scan_picked;
+  assign storm = watch & scan_stamped & (scan_age >= cfg_wd_detect);
+  assign restore = scan_dropmode & ~scan_paused & scan_stamped & ~scan_flushing &
+      (scan_age >= cfg_wd_restore);
+  assign stamp_load = ~scan_stamped & (watch | (scan_dropmode & ~scan_paused));
+  assign stamp_keep = scan_stamped & ~storm & ~restore & (watch | (scan_dropmode & ~scan_paused));
+
+  // ==========================================================================
+  // Per-queue state
+  // ==========================================================================
+  wire [NUM_QUEUES-1:0] dropmode_next;
+  wire [NUM_QUEUES-1:0] paused_next;
+  wire [    NUM_PG-1:0] paused_pg;
+
+  // The scheduler follows the live pause. The sticky bits only serve the scan,
+  // so a queue resumes as soon as its MAC releases the pause.
+  assign paused_pg = pause_rx;
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
+      localparam PORT = queue / QUEUES_PER_PORT;
+      localparam INDEX = queue % QUEUES_PER_PORT;
+
+      reg  [  TIME_W-1:0] stamp_reg;
+      reg                 valid_reg;
+      wire                visit_here;
+      wire                pick_here;
+      wire                valid_next;
+      wire                valid_en;
+      wire [  PRIO_W-1:0] prio;
+      wire [NUM_PRIO-1:0] port_paused;
+
+      assign visit_here = visit & (scan_global == queue);
+      assign pick_here = pick_valid & (pick_queue == queue) & ~dropmode_reg[queue];
+      assign valid_next = visit_here & (stamp_load | stamp_keep);
+      assign valid_en = visit_here | pick_here;
+      assign prio = cfg_prio_map[INDEX*PRIO_W+:PRIO_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) valid_reg <= 1'b0;
+        else if (valid_en) valid_reg <= valid_next;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) stamp_reg <= {TIME_W{1'b0}};
+        else if (visit_here & stamp_load) stamp_reg <= time_reg;
+      end
+
+      assign dropmode_next[queue] = (visit_here & storm) |
+          (dropmode_reg[queue] & ~(visit_here & restore));
+      assign port_paused = paused_pg[PORT*NUM_PRIO+:NUM_PRIO];
+      assign paused_next[queue] = port_paused[prio] & ~dropmode_next[queue];
+      assign stamp_value[queue] = stamp_reg;
+      assign stamp_valid[queue] = valid_reg;
+    end
+  endgenerate
+
+  generate
+    for (queue = NUM_QUEUES; queue < QUEUE_SLOTS; queue = queue + 1) begin : g_queue_pad
+      assign stamp_value[queue] = {TIME_W{1'b0}};
+    end
+  endgenerate
+
+  assign timer_en = fast_scan | (|stamp_valid) | (|dropmode_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) dropmode_reg <= {NUM_QUEUES{1'b0}};
+    else if (visit) dropmode_reg <= dropmode_next;
+  end
+
+  reg  [NUM_QUEUES-1:0] paused_reg;
+  wire                  paused_en;
+
+  assign paused_en = (|paused_pg) | (|paused_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) paused_reg <= {NUM_QUEUES{1'b0}};
+    else if (paused_en) paused_reg <= paused_next;
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  reg             storm_reg;
+  reg             restore_reg;
+  reg  [GQ_W-1:0] event_queue_reg;
+  wire            event_en;
+
+  assign event_en = storm_reg | restore_reg | (visit & (storm | restore));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      storm_reg       <= 1'b0;
+      restore_reg     <= 1'b0;
+      event_queue_reg <= {GQ_W{1'b0}};
+    end else if (event_en) begin
+      storm_reg       <= visit & storm;
+      restore_reg     <= visit & restore;
+      event_queue_reg <= scan_global;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  // The XOFF block is decoded from the drop-mode flops and the priority map
+  // without a register, so it can never lag drop mode or a map change.
+  genvar port;
+  genvar prio;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_block_port
+      for (prio = 0; prio < NUM_PRIO; prio = prio + 1) begin : g_block_prio
+        wire [QUEUES_PER_PORT-1:0] match;
+        genvar index;
+        for (index = 0; index < QUEUES_PER_PORT; index = index + 1) begin : g_match
+          assign match[index] = dropmode_reg[port*QUEUES_PER_PORT+index] &
+              (cfg_prio_map[index*PRIO_W+:PRIO_W] == prio);
+        end
+        assign xoff_block[port*NUM_PRIO+prio] = |match;
+      end
+    end
+  endgenerate
+
+  assign q_dropmode = dropmode_reg;
+  assign q_paused = paused_reg;
+  assign evt_q_storm   = storm_reg ? ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << event_queue_reg) :
+      {NUM_QUEUES{1'b0}};
+  assign evt_q_restore = restore_reg ? ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << event_queue_reg) :
+      {NUM_QUEUES{1'b0}};
+
+endmodule
