@@ -41,10 +41,10 @@ module rp_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready)
   else $error("rp_csr: PSLVERR without PREADY");
 
-  // The first reset cycle is skipped because the unit's flops are still
-  // unknown there; the top level gates PREADY with rst_n.
+  // Checked from the cycle after each reset edge, because the unit's flops
+  // are unknown before the first one; the top level gates PREADY with rst_n.
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_apb_pready)
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready)
   else $error("rp_csr: PREADY during reset");
 
   // ==========================================================================
