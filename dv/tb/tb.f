@@ -1,0 +1,18 @@
++incdir+rtl
+-F rtl/rp_tm.f
+-F dv/models/models.f
+dv/checkers/rp_admit_chk.sv
+dv/checkers/rp_bufmgr_chk.sv
+dv/checkers/rp_mcast_chk.sv
+dv/checkers/rp_qmgr_chk.sv
+dv/checkers/rp_deq_chk.sv
+dv/checkers/rp_sched_chk.sv
+dv/checkers/rp_pfcwd_chk.sv
+dv/checkers/rp_csr_chk.sv
+dv/checkers/rp_tm_chk.sv
+dv/tlm/rp_tm_model_pkg.sv
+dv/tb/rp_tb_pkg.sv
+dv/tb/rp_tb_ingress.sv
+dv/tb/rp_tb_mac.sv
+dv/tb/rp_tb_apb.sv
+dv/tb/tb.sv

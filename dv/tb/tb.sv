@@ -1,0 +1,761 @@
+// ============================================================================
+// tb.sv : top-level testbench of the traffic manager
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`include "rp_tm_defs.vh"
+
+// Counts and times mix int and longint, and widen exactly as written.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+module tb;
+
+  import rp_tm_model_pkg::*;
+  import rp_tb_pkg::*;
+
+  // ==========================================================================
+  // Build
+  // ==========================================================================
+`ifdef RP_TB_BUILD_B
+  localparam int NUM_PORTS       = 4;
+  localparam int QUEUES_PER_PORT = 16;
+  localparam int CLASS_GROUPS    = 4;
+  localparam int BUILD           = `RP_BUILD_B;
+`else
+  localparam int NUM_PORTS       = 18;
+  localparam int QUEUES_PER_PORT = 8;
+  localparam int CLASS_GROUPS    = 4;
+  localparam int BUILD           = `RP_BUILD_A;
+`endif
+  localparam int NUM_CELLS       = 16384;
+  localparam int COPY_ENTRIES    = 4096;
+
+  localparam int PORT_W          = $clog2(NUM_PORTS);
+  localparam int DEST_W          = 1 << PORT_W;
+  localparam int QID_W           = $clog2(QUEUES_PER_PORT);
+  localparam int CELL_W          = $clog2(NUM_CELLS);
+  localparam int NUM_QUEUES      = NUM_PORTS * QUEUES_PER_PORT;
+  localparam int NC_QUEUE        = QUEUES_PER_PORT - 1;
+
+  localparam real HALF_PERIOD    = 1.3;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  localparam bit [15:0] REG_ID               = 16'h0000;
+  localparam bit [15:0] REG_SIZES            = 16'h0004;
+  localparam bit [15:0] REG_APPLY            = 16'h0038;
+  localparam bit [15:0] REG_MALFORMED_DROPS  = 16'h0040;
+  localparam bit [15:0] REG_LOSSLESS_DROPS   = 16'h0044;
+  localparam bit [15:0] REG_SHARED_USED      = 16'h0050;
+  localparam bit [15:0] REG_FREE_CELLS       = 16'h0054;
+  localparam bit [15:0] REG_G_QUANTUM_SHADOW = 16'h0800;
+  localparam bit [15:0] REG_Q_QUANTUM_SHADOW = 16'h1000;
+  localparam bit [15:0] REG_UNMAPPED         = 16'h0008;
+  localparam bit [31:0] ID_VALUE             = 32'h5250_5400 + BUILD;
+  localparam bit [31:0] SIZES_VALUE          = {8'd0, 8'(CLASS_GROUPS), 8'(QUEUES_PER_PORT), 8'(NUM_PORTS)};
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+  logic                          clk;
+  logic                          rst_n;
+  logic                          rst_n_next;
+
+  logic                          s_enq_valid;
+  logic                          s_enq_ready;
+  logic [`RP_LEN_W-1:0]          s_enq_length;
+  logic [PORT_W-1:0]             s_enq_port;
+  logic [`RP_PRIO_W-1:0]         s_enq_prio;
+  logic [DEST_W-1:0]             s_enq_dest;
+  logic [`RP_QUEUE_IN_W-1:0]     s_enq_queue;
+
+  logic                          m_grant_valid;
+  logic                          m_grant_ready;
+  logic [CELL_W-1:0]             m_grant_cell;
+  logic                          m_grant_first;
+  logic                          m_grant_last;
+  logic                          m_grant_drop;
+
+  logic                          m_deq_valid;
+  logic                          m_deq_ready;
+  logic [CELL_W-1:0]             m_deq_cell;
+  logic [PORT_W-1:0]             m_deq_port;
+  logic [QID_W-1:0]              m_deq_queue;
+  logic                          m_deq_first;
+  logic                          m_deq_last;
+  logic [`RP_BYTES_W-1:0]        m_deq_bytes;
+  logic                          m_deq_mark;
+
+  logic [NUM_PORTS-1:0]          credit_return;
+  logic [NUM_PORTS*8-1:0]        pause_rx;
+  logic [NUM_PORTS*8-1:0]        xoff_tx;
+  logic                          stat_sched_eval;
+
+  logic                          s_apb_psel;
+  logic                          s_apb_penable;
+  logic                          s_apb_pwrite;
+  logic [`RP_APB_ADDR_W-1:0]     s_apb_paddr;
+  logic [`RP_APB_DATA_W-1:0]     s_apb_pwdata;
+  logic [3:0]                    s_apb_pstrb;
+  logic [2:0]                    s_apb_pprot;
+  logic [`RP_APB_DATA_W-1:0]     s_apb_prdata;
+  logic                          s_apb_pready;
+  logic                          s_apb_pslverr;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  initial begin
+    rst_n      = 1'b0;
+    rst_n_next = 1'b0;
+    pause_rx   = '0;
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  rp_tm #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES),
+      .BUILD          (BUILD)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_enq_valid    (s_enq_valid),
+      .s_enq_ready    (s_enq_ready),
+      .s_enq_length   (s_enq_length),
+      .s_enq_port     (s_enq_port),
+      .s_enq_prio     (s_enq_prio),
+      .s_enq_dest     (s_enq_dest),
+      .s_enq_queue    (s_enq_queue),
+      .m_grant_valid  (m_grant_valid),
+      .m_grant_ready  (m_grant_ready),
+      .m_grant_cell   (m_grant_cell),
+      .m_grant_first  (m_grant_first),
+      .m_grant_last   (m_grant_last),
+      .m_grant_drop   (m_grant_drop),
+      .m_deq_valid    (m_deq_valid),
+      .m_deq_ready    (m_deq_ready),
+      .m_deq_cell     (m_deq_cell),
+      .m_deq_port     (m_deq_port),
+      .m_deq_queue    (m_deq_queue),
+      .m_deq_first    (m_deq_first),
+      .m_deq_last     (m_deq_last),
+      .m_deq_bytes    (m_deq_bytes),
+      .m_deq_mark     (m_deq_mark),
+      .credit_return  (credit_return),
+      .pause_rx       (pause_rx),
+      .xoff_tx        (xoff_tx),
+      .stat_sched_eval(stat_sched_eval),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_pstrb    (s_apb_pstrb),
+      .s_apb_pprot    (s_apb_pprot),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_pslverr  (s_apb_pslverr)
+  );
+
+  // ==========================================================================
+  // Testbench components
+  // ==========================================================================
+  rp_tb_ingress #(
+      .NUM_PORTS(NUM_PORTS),
+      .QPP      (QUEUES_PER_PORT),
+      .PORT_W   (PORT_W),
+      .DEST_W   (DEST_W)
+  ) u_ingress (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_n_next  (rst_n_next),
+      .s_enq_valid (s_enq_valid),
+      .s_enq_ready (s_enq_ready),
+      .s_enq_length(s_enq_length),
+      .s_enq_port  (s_enq_port),
+      .s_enq_prio  (s_enq_prio),
+      .s_enq_dest  (s_enq_dest),
+      .s_enq_queue (s_enq_queue),
+      .xoff_tx     (xoff_tx)
+  );
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mac
+    rp_tb_mac #(
+        .PORT  (p),
+        .PORT_W(PORT_W)
+    ) u_mac (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .m_deq_valid  (m_deq_valid),
+        .m_deq_ready  (m_deq_ready),
+        .m_deq_port   (m_deq_port),
+        .m_deq_last   (m_deq_last),
+        .m_deq_bytes  (m_deq_bytes),
+        .credit_return(credit_return[p])
+    );
+  end
+
+  rp_tb_apb u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (s_apb_psel),
+      .penable(s_apb_penable),
+      .pwrite (s_apb_pwrite),
+      .paddr  (s_apb_paddr),
+      .pwdata (s_apb_pwdata),
+      .pstrb  (s_apb_pstrb),
+      .pprot  (s_apb_pprot),
+      .prdata (s_apb_prdata),
+      .pready (s_apb_pready),
+      .pslverr(s_apb_pslverr)
+  );
+
+  // ==========================================================================
+  // Ready generators for the ingress writer and the egress reader
+  // ==========================================================================
+  always @(posedge clk) begin
+    m_grant_ready <= (grant_bp == 0) || (($urandom % 100) >= grant_bp);
+    m_deq_ready   <= (deq_bp == 0) || (($urandom % 100) >= deq_bp);
+  end
+
+  // ==========================================================================
+  // Monitors into the model
+  // ==========================================================================
+  longint     first_cycle_enq;
+  bit         expect_first_enq;
+  bit         first_enq_seen;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      model.sample_pause(cycle, 256'(pause_rx));
+
+      if (m_deq_valid && m_deq_ready) begin
+        n_deq_hs++;
+        model.on_deq(cycle, int'(m_deq_cell), int'(m_deq_port), int'(m_deq_queue), m_deq_first,
+                     m_deq_last, int'(m_deq_bytes), m_deq_mark);
+      end
+
+      if (s_enq_valid && s_enq_ready) begin
+        n_enq_hs++;
+        void'(model.on_enq(cycle, int'(s_enq_length), int'(s_enq_port), int'(s_enq_prio),
+                           32'(s_enq_dest), int'(s_enq_queue)));
+        if (expect_first_enq) first_enq_seen = 1;
+      end
+      if (expect_first_enq && !(s_enq_valid && s_enq_ready))
+        tb_error("request in the first cycle after reset was not accepted");
+      expect_first_enq = 0;
+
+      if (m_grant_valid && m_grant_ready) begin
+        n_grant_hs++;
+        model.on_grant(cycle, int'(m_grant_cell), m_grant_first, m_grant_last, m_grant_drop);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Configuration and setup
+  // ==========================================================================
+  string test_name;
+  longint watchdog_limit;
+
+  function automatic void set_mac_line_rates(int scale);
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      mac_unlimited[p] = 0;
+      if (BUILD == `RP_BUILD_B) mac_rate[p] = rate_of_gbps(50.0) * scale;
+      else if (p >= 16) mac_rate[p] = rate_of_gbps(25.0) * scale;
+      else mac_rate[p] = rate_of_gbps(10.0) * scale;
+    end
+  endfunction
+
+  function automatic longint line_rate(int p);
+    if (BUILD == `RP_BUILD_B) return rate_of_gbps(50.0);
+    if (p >= 16) return rate_of_gbps(25.0);
+    return rate_of_gbps(10.0);
+  endfunction
+
+  function automatic int calendar_slots(int p);
+    if (BUILD == `RP_BUILD_B) return 1;
+    return (p >= 16) ? 5 : 2;
+  endfunction
+
+  function automatic void set_mac_unlimited();
+    for (int p = 0; p < MAX_PORTS; p++) mac_unlimited[p] = 1;
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    rst_n_next <= 1'b0;
+    rst_n      <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n_next <= 1'b1;
+    @(posedge clk);
+    rst_n      <= 1'b1;
+  endtask
+
+  function automatic void reset_models();
+    model.reset();
+    flush_requests();
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      gen_count[p]      = 0;
+      mac_wire_bytes[p] = 0;
+      mac_cells[p]      = 0;
+    end
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every generator has stopped and the model holds nothing
+  task automatic wait_drained(longint max_cycles);
+    longint start = cycle;
+    bit     gen_busy;
+    do begin
+      @(posedge clk);
+      gen_busy = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (gen_on[p] && (gen_limit[p] < 0 || gen_count[p] < gen_limit[p])) gen_busy = 1;
+    end while ((gen_busy || pending_count() != 0 || s_enq_valid || model.backlog() != 0) &&
+               cycle - start < max_cycles);
+    if (cycle - start >= max_cycles)
+      tb_error($sformatf("traffic did not drain within %0d cycles (%0d packets left)", max_cycles,
+                         model.backlog()));
+    wait_cycles(64);
+  endtask
+
+  function automatic void stop_generators();
+    for (int p = 0; p < MAX_PORTS; p++) gen_on[p] = 0;
+  endfunction
+
+  function automatic void push_raw(int len, int port, int prio, bit [31:0] dest, int queue);
+    rp_req req = new(len, port, prio, dest, queue);
+    raw_q.push_back(req);
+  endfunction
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+  task automatic finish_test(bit expect_empty = 1);
+    model.final_checks(expect_empty);
+    model.print_stats(test_name);
+    $display("%s: cycles %0d, s_enq %0d, grant beats %0d, m_deq cells %0d", test_name, cycle,
+             n_enq_hs, n_grant_hs, n_deq_hs);
+    if (model.n_enq == 0 || model.n_grant_beats == 0)
+      tb_error("the test saw no traffic");
+    if (model.errors != 0 || tb_errors != 0) begin
+      $display("TEST FAILED: %0d model errors, %0d testbench errors", model.errors, tb_errors);
+      $error("test %s failed", test_name);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  endtask
+
+  initial begin : watchdog
+    wait (watchdog_limit > 0);
+    while (cycle < watchdog_limit) @(posedge clk);
+    $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Single packets of edge lengths on a few ports
+  task automatic test_smoke();
+    int lengths[5] = '{1, 64, 256, 257, 9216};
+    for (int i = 0; i < 5; i++) begin
+      int src = (i * 5) % NUM_PORTS;
+      int dst = (i * 3 + 1) % NUM_PORTS;
+      push_raw(lengths[i], src, 0, 32'd1 << dst, i % QUEUES_PER_PORT);
+    end
+    for (int i = 0; i < 5; i++) push_raw(lengths[i], 1, 1, 32'd1 << 2, 1);
+    u_apb.expect_read(REG_ID, ID_VALUE);
+    u_apb.expect_read(REG_SIZES, SIZES_VALUE);
+    u_apb.expect_error(1'b0, REG_UNMAPPED);
+    u_apb.expect_error(1'b1, REG_ID);
+    wait_drained(50000);
+    if (model.n_admitted != 10) tb_error($sformatf("%0d of 10 packets admitted", model.n_admitted));
+    u_apb.expect_read(REG_SHARED_USED, 0);
+    u_apb.expect_read(REG_FREE_CELLS, NUM_CELLS);
+  endtask
+
+  // Random unicast traffic with backpressure
+  task automatic test_random(int packets_per_port);
+    grant_bp = 30;
+    deq_bp   = 30;
+    set_mac_line_rates(4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = line_rate(p) * 4;
+      gen_len_mode[p]  = LEN_MIXED;
+      gen_dest_mode[p] = DEST_RANDOM;
+      gen_random_pq[p] = 1;
+      gen_limit[p]     = packets_per_port;
+    end
+    wait_drained(2000000);
+  endtask
+
+  // Malformed requests between well-formed ones
+  task automatic test_malformed();
+    int expected = 0;
+    push_raw(64, 0, 0, 32'd1 << 1, 0);
+    push_raw(0, 0, 0, 32'd1 << 1, 0);
+    expected++;
+    push_raw(9217, 1, 0, 32'd1 << 1, 0);
+    expected++;
+    push_raw(16383, 1, 2, 32'd1 << 2, 0);
+    expected++;
+    push_raw(9216, 2, 0, 32'd1 << 3, 1);
+    if ((1 << PORT_W) > NUM_PORTS) begin
+      push_raw(64, NUM_PORTS, 0, 32'd1 << 1, 0);
+      expected++;
+      push_raw(64, (1 << PORT_W) - 1, 0, 32'd1 << 1, 0);
+      expected++;
+    end
+    if (QUEUES_PER_PORT < 16) begin
+      push_raw(64, 0, 0, 32'd1 << 1, QUEUES_PER_PORT);
+      expected++;
+      push_raw(64, 0, 0, 32'd1 << 1, 15);
+      expected++;
+    end
+    push_raw(64, 0, 0, 32'd0, 0);
+    expected++;
+    if (DEST_W > NUM_PORTS) begin
+      push_raw(64, 0, 0, 32'd1 << NUM_PORTS, 0);
+      expected++;
+      push_raw(64, 0, 0, ~((32'd1 << NUM_PORTS) - 1), 0);
+      expected++;
+      push_raw(100, 3, 0, (32'd1 << NUM_PORTS) | 32'd1, 2);
+    end
+    push_raw(1, 0, 0, 32'd1 << 1, 0);
+    push_raw(64, 0, 0, 32'd0, 15);
+    expected++;
+    wait_drained(50000);
+    if (model.n_malformed != expected)
+      tb_error($sformatf("model counted %0d malformed drops, expected %0d", model.n_malformed, expected));
+    u_apb.expect_read(REG_MALFORMED_DROPS, expected);
+  endtask
+
+  // 64-byte unicast on every port with unlimited MACs
+  task automatic test_full_rate();
+    longint c0, e0, g0, d0, span;
+    real    enq_rate, grant_rate, deq_rate;
+    int slots_total = 0;
+    set_mac_unlimited();
+
+    // Offer each port its calendar share of one packet per cycle, because the
+    // calendar divides the decisions in proportion to port speed
+    for (int p = 0; p < NUM_PORTS; p++) slots_total += calendar_slots(p);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real share = 0.998 * calendar_slots(p) / slots_total;
+      gen_on[p]   = 1;
+      gen_rate[p] = longint'(share * (64 + WIRE_OVERHEAD) * RATE_ONE);
+      gen_len[p]  = 64;
+    end
+    wait_cycles(2000);
+    c0 = cycle;
+    e0 = n_enq_hs;
+    g0 = n_grant_hs;
+    d0 = n_deq_hs;
+    wait_cycles(20000);
+    span       = cycle - c0;
+    enq_rate   = real'(n_enq_hs - e0) / span;
+    grant_rate = real'(n_grant_hs - g0) / span;
+    deq_rate   = real'(n_deq_hs - d0) / span;
+    $display("full_rate: per cycle s_enq %.4f, grant %.4f, m_deq %.4f over %0d cycles", enq_rate,
+             grant_rate, deq_rate, span);
+    if (enq_rate < 0.99) tb_error($sformatf("s_enq rate %.4f below one per cycle", enq_rate));
+    if (grant_rate < 0.99) tb_error($sformatf("grant rate %.4f below one per cycle", grant_rate));
+    if (deq_rate < 0.99) tb_error($sformatf("m_deq rate %.4f below one per cycle", deq_rate));
+    stop_generators();
+    wait_drained(200000);
+  endtask
+
+  // 64-byte unicast at line rate on every port
+  task automatic test_line_rate(longint window);
+    longint c0;
+    longint b0[MAX_PORTS];
+    int     misses = 0;
+    set_mac_line_rates(1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = line_rate(p);
+      gen_len[p]       = 64;
+      gen_dest_mode[p] = DEST_FIXED;
+      gen_dest[p]      = (p % 2 == 0) ? p + 1 : p - 1;
+      if (p >= 16) gen_dest[p] = p;
+    end
+    wait_cycles(5000);
+    c0 = cycle;
+    for (int p = 0; p < NUM_PORTS; p++) b0[p] = mac_wire_bytes[p];
+    wait_cycles(window);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real expected = real'(line_rate(p)) / RATE_ONE * real'(cycle - c0);
+      real seen     = real'(mac_wire_bytes[p] - b0[p]);
+      real ratio    = seen / expected;
+      $display("line_rate: port %0d at %.4f of line rate (%0d wire bytes)", p, ratio,
+               mac_wire_bytes[p] - b0[p]);
+      if (ratio < 0.995) misses++;
+    end
+    if (misses != 0) tb_error($sformatf("%0d ports below 99.5%% of line rate", misses));
+    if (model.n_lossless_drops != 0) tb_error("lossless drops while PFC active");
+    stop_generators();
+    wait_drained(200000);
+  endtask
+
+  // One backlogged queue of one port
+  task automatic test_single_queue();
+    longint c0, d0;
+    real interval;
+    set_mac_unlimited();
+    for (int p = 0; p < 2; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = -1;
+      gen_len[p]       = 64;
+      gen_dest_mode[p] = DEST_FIXED;
+      gen_dest[p]      = 0;
+      gen_queue[p]     = 1;
+    end
+    wait_cycles(2000);
+    c0 = cycle;
+    d0 = model.n_deq_pkts;
+    wait_cycles(10000);
+    interval = real'(cycle - c0) / real'(model.n_deq_pkts - d0);
+    $display("single_queue: one packet every %.3f cycles", interval);
+    if (interval > 5.0) tb_error($sformatf("interval %.3f cycles exceeds 5", interval));
+    stop_generators();
+    wait_drained(200000);
+  endtask
+
+  // Multi-cell packets back to back in one queue
+  task automatic test_multicell_b2b();
+    deq_bp = 20;
+    set_mac_unlimited();
+    for (int i = 0; i < 200; i++) begin
+      int len = (i % 7 == 3) ? rand_range(1, 256) : rand_range(257, 9216);
+      push_raw(len, i % NUM_PORTS, 0, 32'd1 << 1, 2);
+    end
+    wait_drained(500000);
+  endtask
+
+  // Single-cell arrivals into one queue at swept gaps
+  task automatic test_append_pick_race();
+    set_mac_unlimited();
+    for (int gap = 0; gap <= 12; gap++) begin
+      for (int i = 0; i < 40; i++) begin
+        push_raw(rand_range(1, 256), (gap + i) % NUM_PORTS, 0, 32'd1 << 2, 1);
+        wait_cycles(gap + 1);
+        while (raw_q.size() > 1) @(posedge clk);
+      end
+      wait_cycles(30);
+    end
+    wait_drained(100000);
+  endtask
+
+  // Eight rotating queues of one port, drain, then resume
+  task automatic test_bank_conflict();
+    set_mac_unlimited();
+    for (int phase = 0; phase < 3; phase++) begin
+      deq_bp = (phase == 1) ? 0 : 60;
+      for (int p = 0; p < 4; p++) begin
+        gen_on[p]         = 1;
+        gen_rate[p]       = -1;
+        gen_len[p]        = 64;
+        gen_dest_mode[p]  = DEST_FIXED;
+        gen_dest[p]       = NUM_PORTS - 1;
+        gen_queue[p]      = 0;
+        gen_queue_span[p] = (QUEUES_PER_PORT < 8) ? QUEUES_PER_PORT : 8;
+        gen_queue_step[p] = p;
+        gen_limit[p]      = gen_count[p] + 1500;
+      end
+      wait_drained(200000);
+    end
+  endtask
+
+  // Packets that cross a group's minimum reservation, then drain
+  task automatic test_min_crossing();
+    logic [31:0] value;
+    set_mac_line_rates(1);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 60; i++) push_raw(6 * 256 - round, round, 1, 32'd1 << 3, 1);
+      for (int i = 0; i < 20; i++) push_raw(5 * 256 + 7, round, 2, 32'd1 << 2, 2);
+      wait_cycles(400);
+      u_apb.read(REG_SHARED_USED, value);
+      $display("min_crossing: round %0d shared pool %0d cells in use under traffic", round, value);
+      if (value == 0) tb_error("SHARED_USED read 0 with the minimum exceeded");
+      wait_drained(200000);
+      u_apb.expect_read(REG_SHARED_USED, 0);
+      u_apb.expect_read(REG_FREE_CELLS, NUM_CELLS);
+    end
+  endtask
+
+  // Reset under traffic, then a request and an APB read in the first cycle
+  task automatic test_reset_mid_traffic();
+    logic [31:0] value;
+    bit err, timeout;
+    grant_bp = 20;
+    deq_bp   = 20;
+    set_mac_line_rates(4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = line_rate(p) * 4;
+      gen_len_mode[p]  = LEN_MIXED;
+      gen_dest_mode[p] = DEST_RANDOM;
+      gen_random_pq[p] = 1;
+    end
+    wait_cycles(3000 + ($urandom % 2000));
+    $display("reset_mid_traffic: reset at cycle %0d with %0d packets in the model", cycle,
+             model.backlog());
+
+    stop_generators();
+    rst_n_next <= 1'b0;
+    rst_n      <= 1'b0;
+    wait_cycles(2);
+    reset_models();
+    wait_cycles(3);
+    push_raw(64, 0, 0, 32'd1 << 1, 0);
+    rst_n_next <= 1'b1;
+    expect_first_enq = 1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    u_apb.access(1'b0, 16'h0000, 32'h0, value, err, timeout);
+    wait_cycles(8);
+    if (!first_enq_seen) tb_error("no request accepted in the first cycle after reset");
+    if (timeout) tb_error("APB read in the first cycle after reset timed out");
+    else if (err || value != ID_VALUE)
+      tb_error($sformatf("APB read in the first cycle after reset gave %h, error %0b", value, err));
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_limit[p] = 100;
+      gen_count[p] = 0;
+      gen_on[p]    = 1;
+    end
+    wait_drained(2000000);
+  endtask
+
+  // Backlogged DRR queues of one port with unequal quanta
+  task automatic program_quanta(int port, int queue_quanta[], int group_quanta[]);
+    for (int q = 0; q < QUEUES_PER_PORT; q++)
+      u_apb.write(REG_Q_QUANTUM_SHADOW + 16'((port * QUEUES_PER_PORT + q) * 4), queue_quanta[q]);
+    for (int g = 0; g < CLASS_GROUPS; g++)
+      u_apb.write(REG_G_QUANTUM_SHADOW + 16'((port * CLASS_GROUPS + g) * 4), group_quanta[g]);
+    u_apb.write(REG_APPLY, 32'd1 << port);
+  endtask
+
+  task automatic test_fairness();
+    int queue_quanta[] = new[QUEUES_PER_PORT];
+    int group_quanta[] = new[CLASS_GROUPS];
+    int target = 0;
+    int span   = QUEUES_PER_PORT - 1;
+
+    for (int q = 0; q < QUEUES_PER_PORT; q++) queue_quanta[q] = 9216 * (1 + q % 3) + 1500 * (q % 2);
+    for (int g = 0; g < CLASS_GROUPS; g++) group_quanta[g] = 9216 * (1 + g % 3);
+    program_quanta(target, queue_quanta, group_quanta);
+    model.set_quanta(target, queue_quanta, group_quanta);
+
+    set_mac_line_rates(4);
+    for (int p = 1; p < NUM_PORTS && p < 9; p++) begin
+      gen_on[p]         = 1;
+      gen_rate[p]       = -1;
+      gen_len_mode[p]   = LEN_MIXED;
+      gen_dest_mode[p]  = DEST_FIXED;
+      gen_dest[p]       = target;
+      gen_queue[p]      = 0;
+      gen_queue_span[p] = span;
+      gen_keep[p]       = 6;
+      gen_depth         = 1;
+    end
+    wait_cycles(20000);
+    model.clear_shares();
+    model.fair_enable = 1;
+    wait_cycles(200000);
+    $display("fairness: worst excess over one quantum plus 9216 bytes: %0d bytes", model.fair_worst);
+    for (int q = 0; q < span; q++)
+      $display("fairness: queue %0d quantum %0d served %0d bytes", q, queue_quanta[q],
+               model.drr_bytes_q[target * QUEUES_PER_PORT + q]);
+    if (model.fair_worst > 0) tb_error($sformatf("share exceeded by %0d bytes", model.fair_worst));
+    model.fair_enable = 0;
+    stop_generators();
+    wait_drained(2000000);
+  endtask
+
+  // Pause on a lossless queue in mid-round
+  task automatic test_pause_mid_round();
+    int lossless_q = 3;
+    int pause_bit  = 0 * 8 + model.cfg_prio_map[lossless_q];
+    set_mac_line_rates(1);
+    xoff_delay = 40;
+    for (int p = 1; p < 7; p++) begin
+      gen_on[p]         = 1;
+      gen_rate[p]       = line_rate(p);
+      gen_len_mode[p]   = LEN_MIXED;
+      gen_dest_mode[p]  = DEST_FIXED;
+      gen_dest[p]       = 0;
+      gen_queue[p]      = p - 1;
+      gen_prio[p]       = model.cfg_prio_map[p - 1];
+      gen_limit[p]      = 200;
+    end
+    for (int k = 0; k < 6; k++) begin
+      wait_cycles(3000 + ($urandom % 500));
+      pause_rx[pause_bit] <= 1'b1;
+      wait_cycles(800 + ($urandom % 800));
+      pause_rx[pause_bit] <= 1'b0;
+    end
+    wait_drained(3000000);
+    if (model.n_lossless_drops != 0)
+      tb_error($sformatf("%0d lossless drops", model.n_lossless_drops));
+    u_apb.expect_read(REG_LOSSLESS_DROPS, 0);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin : main
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    model = new(NUM_PORTS, QUEUES_PER_PORT, CLASS_GROUPS, NUM_CELLS, BUILD);
+    void'($value$plusargs("TRACE_PORT=%d", model.trace_port));
+    clear_traffic();
+    set_mac_line_rates(1);
+    grant_bp       = 0;
+    deq_bp         = 0;
+    xoff_delay     = 16;
+    watchdog_limit = 4000000;
+    $display("%s: build %0d, %0d ports, %0d queues per port", test_name, BUILD, NUM_PORTS,
+             QUEUES_PER_PORT);
+    apply_reset(10);
+    case (test_name)
+      "smoke":             test_smoke();
+      "random":            test_random(120);
+      "malformed":         test_malformed();
+      "full_rate":         test_full_rate();
+      "line_rate":         test_line_rate(200000);
+      "single_queue":      test_single_queue();
+      "multicell_b2b":     test_multicell_b2b();
+      "append_pick_race":  test_append_pick_race();
+      "bank_conflict":     test_bank_conflict();
+      "min_crossing":      test_min_crossing();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "fairness":          test_fairness();
+      "pause_mid_round":   test_pause_mid_round();
+      default:             tb_error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule
