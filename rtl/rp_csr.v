@@ -509,7 +509,8 @@ module rp_csr #(
         reg  [CNT_W-1:0] value_reg;
         wire             value_en;
 
-        assign value_en = write_ok & hit_profile & (profile_index == prof) & (profile_field == field);
+        assign value_en = write_ok & hit_profile & (profile_index == prof) &
+            (profile_field == field);
 
         always @(posedge clk) begin
           if (!rst_n) value_reg <= RESET_VALUE[CNT_W-1:0];

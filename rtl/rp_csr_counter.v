@@ -20,7 +20,8 @@ module rp_csr_counter #(
   wire             count_en;
 
   assign count_sum = {1'b0, count_reg} + {{(WIDTH + 1 - INC_W) {1'b0}}, inc};
-  assign count_next = clear ? {WIDTH{1'b0}} : (count_sum[WIDTH] ? {WIDTH{1'b1}} : count_sum[WIDTH-1:0]);
+  assign count_next = clear ? {WIDTH{1'b0}} :
+      (count_sum[WIDTH] ? {WIDTH{1'b1}} : count_sum[WIDTH-1:0]);
   assign count_en = clear | (|inc);
 
   always @(posedge clk) begin

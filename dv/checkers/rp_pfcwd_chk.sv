@@ -107,7 +107,8 @@ module rp_pfcwd_chk #(
 
   a_scan_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      moved |-> scan_global == ((previous_scan == GQ_W'(NUM_QUEUES - 1)) ? '0 : previous_scan + 1'b1))
+      moved |-> scan_global == ((previous_scan == GQ_W'(NUM_QUEUES - 1)) ?
+          '0 : previous_scan + 1'b1))
   else $error("rp_pfcwd: scan pointer skipped a queue");
 
   a_scan_fast :

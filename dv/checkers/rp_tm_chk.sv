@@ -12,81 +12,94 @@ module rp_tm_chk #(
     parameter COPY_ENTRIES    = 4096,
     parameter BUILD           = `RP_BUILD_A
 ) (
-    input wire                                clk,
-    input wire                                rst_n,
-    input wire                                s_enq_valid,
-    input wire                                s_enq_ready,
-    input wire [`RP_LEN_W-1:0]                s_enq_length,
-    input wire [$clog2(NUM_PORTS)-1:0]        s_enq_port,
-    input wire [`RP_PRIO_W-1:0]               s_enq_prio,
-    input wire [(1<<$clog2(NUM_PORTS))-1:0]   s_enq_dest,
-    input wire [`RP_QUEUE_IN_W-1:0]           s_enq_queue,
-    input wire                                m_grant_valid,
-    input wire                                m_grant_ready,
-    input wire [$clog2(NUM_CELLS)-1:0]        m_grant_cell,
-    input wire                                m_grant_first,
-    input wire                                m_grant_last,
-    input wire                                m_grant_drop,
-    input wire                                m_deq_valid,
-    input wire                                m_deq_ready,
-    input wire [$clog2(NUM_CELLS)-1:0]        m_deq_cell,
-    input wire [$clog2(NUM_PORTS)-1:0]        m_deq_port,
-    input wire [$clog2(QUEUES_PER_PORT)-1:0]  m_deq_queue,
-    input wire                                m_deq_first,
-    input wire                                m_deq_last,
-    input wire [`RP_BYTES_W-1:0]              m_deq_bytes,
-    input wire                                m_deq_mark,
-    input wire [NUM_PORTS-1:0]                credit_return,
-    input wire [NUM_PORTS*`RP_NUM_PRIO-1:0]   pause_rx,
-    input wire [NUM_PORTS*`RP_NUM_PRIO-1:0]   xoff_tx,
-    input wire                                stat_sched_eval,
-    input wire                                s_apb_psel,
-    input wire                                s_apb_penable,
-    input wire                                s_apb_pwrite,
-    input wire [`RP_APB_ADDR_W-1:0]           s_apb_paddr,
-    input wire [`RP_APB_DATA_W-1:0]           s_apb_pwdata,
-    input wire [3:0]                          s_apb_pstrb,
-    input wire [2:0]                          s_apb_pprot,
-    input wire [`RP_APB_DATA_W-1:0]           s_apb_prdata,
-    input wire                                s_apb_pready,
-    input wire                                s_apb_pslverr
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire                               s_enq_valid,
+    input wire                               s_enq_ready,
+    input wire [              `RP_LEN_W-1:0] s_enq_length,
+    input wire [      $clog2(NUM_PORTS)-1:0] s_enq_port,
+    input wire [             `RP_PRIO_W-1:0] s_enq_prio,
+    input wire [ (1<<$clog2(NUM_PORTS))-1:0] s_enq_dest,
+    input wire [         `RP_QUEUE_IN_W-1:0] s_enq_queue,
+    input wire                               m_grant_valid,
+    input wire                               m_grant_ready,
+    input wire [      $clog2(NUM_CELLS)-1:0] m_grant_cell,
+    input wire                               m_grant_first,
+    input wire                               m_grant_last,
+    input wire                               m_grant_drop,
+    input wire                               m_deq_valid,
+    input wire                               m_deq_ready,
+    input wire [      $clog2(NUM_CELLS)-1:0] m_deq_cell,
+    input wire [      $clog2(NUM_PORTS)-1:0] m_deq_port,
+    input wire [$clog2(QUEUES_PER_PORT)-1:0] m_deq_queue,
+    input wire                               m_deq_first,
+    input wire                               m_deq_last,
+    input wire [            `RP_BYTES_W-1:0] m_deq_bytes,
+    input wire                               m_deq_mark,
+    input wire [              NUM_PORTS-1:0] credit_return,
+    input wire [ NUM_PORTS*`RP_NUM_PRIO-1:0] pause_rx,
+    input wire [ NUM_PORTS*`RP_NUM_PRIO-1:0] xoff_tx,
+    input wire                               stat_sched_eval,
+    input wire                               s_apb_psel,
+    input wire                               s_apb_penable,
+    input wire                               s_apb_pwrite,
+    input wire [         `RP_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [         `RP_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [                        3:0] s_apb_pstrb,
+    input wire [                        2:0] s_apb_pprot,
+    input wire [         `RP_APB_DATA_W-1:0] s_apb_prdata,
+    input wire                               s_apb_pready,
+    input wire                               s_apb_pslverr
 );
 
   localparam CELL_W = $clog2(NUM_CELLS);
-  localparam CNT_W  = CELL_W + 2;
+  localparam CNT_W = CELL_W + 2;
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  a_enq_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_enq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
       s_enq_valid && !s_enq_ready |=> s_enq_valid &&
-      $stable({s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}))
-    else $error("s_enq request changed before it was accepted");
+      $stable(
+      {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
+  ))
+  else $error("s_enq request changed before it was accepted");
 
-  a_grant_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && !m_grant_ready |=> m_grant_valid &&
-      $stable({m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}))
-    else $error("m_grant beat changed before it was taken");
+      $stable(
+      {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
+  ))
+  else $error("m_grant beat changed before it was taken");
 
-  a_deq_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_deq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_deq_valid && !m_deq_ready |=> m_deq_valid &&
-      $stable({m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes,
-               m_deq_mark}))
-    else $error("m_deq cell changed before it was taken");
+      $stable(
+      {m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark}
+  ))
+  else $error("m_deq cell changed before it was taken");
 
-  a_apb_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_apb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable &&
-      $stable({s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot}))
-    else $error("APB access changed before it completed");
+      $stable(
+      {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot}
+  ))
+  else $error("APB access changed before it completed");
 
-  a_grant_drop_single: assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_drop_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && m_grant_drop |-> m_grant_first && m_grant_last)
-    else $error("drop beat without first and last");
+  else $error("drop beat without first and last");
 
-  a_deq_bytes: assert property (@(posedge clk) disable iff (!rst_n)
+  a_deq_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
       m_deq_valid |-> (m_deq_bytes >= 1) && (m_deq_bytes <= `RP_CELL_BYTES) &&
       (m_deq_last || m_deq_bytes == `RP_CELL_BYTES))
-    else $error("m_deq byte count out of range");
+  else $error("m_deq byte count out of range");
 
   // ==========================================================================
   // Reset
@@ -98,22 +111,23 @@ module rp_tm_chk #(
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  a_reset_idle: assert property (@(posedge clk)
+  a_reset_idle :
+  assert property (@(posedge clk)
       !rst_n && reset_seen |-> !s_enq_ready && !m_grant_valid && !m_deq_valid && (xoff_tx == '0) &&
       !stat_sched_eval && !s_apb_pready)
-    else $error("an output is active while rst_n is low");
+  else $error("an output is active while rst_n is low");
 
   // ==========================================================================
   // Cells in use
   // ==========================================================================
   // A cell counts from its grant to its first m_deq, which releases a unicast
   // cell. Multicast cells stay longer but are not visible at the ports.
-  reg [NUM_CELLS-1:0] held;
-  reg [CNT_W-1:0]     in_use;
+  reg  [NUM_CELLS-1:0] held;
+  reg  [    CNT_W-1:0] in_use;
 
-  wire grant_hs = m_grant_valid && m_grant_ready && !m_grant_drop;
-  wire deq_hs   = m_deq_valid && m_deq_ready;
-  wire deq_held = deq_hs && held[m_deq_cell];
+  wire                 grant_hs = m_grant_valid && m_grant_ready && !m_grant_drop;
+  wire                 deq_hs = m_deq_valid && m_deq_ready;
+  wire                 deq_held = deq_hs && held[m_deq_cell];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +136,8 @@ module rp_tm_chk #(
       // verilator lint_on WIDTHCONCAT
       in_use <= '0;
     end else begin
-      if (grant_hs) assert (!held[m_grant_cell])
+      if (grant_hs)
+        assert (!held[m_grant_cell])
         else $error("pointer %0d granted while still held", m_grant_cell);
       if (deq_held) held[m_deq_cell] <= 1'b0;
       if (grant_hs) held[m_grant_cell] <= 1'b1;
@@ -130,8 +145,9 @@ module rp_tm_chk #(
     end
   end
 
-  a_in_use: assert property (@(posedge clk) disable iff (!rst_n) in_use <= NUM_CELLS)
-    else $error("cells in use %0d exceed %0d", in_use, NUM_CELLS);
+  a_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use <= NUM_CELLS)
+  else $error("cells in use %0d exceed %0d", in_use, NUM_CELLS);
 
 endmodule
 

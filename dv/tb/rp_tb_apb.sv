@@ -12,8 +12,8 @@ module rp_tb_apb (
     output logic        pwrite,
     output logic [15:0] paddr,
     output logic [31:0] pwdata,
-    output logic [3:0]  pstrb,
-    output logic [2:0]  pprot,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
     input  logic [31:0] prdata,
     input  logic        pready,
     input  logic        pslverr
@@ -38,8 +38,8 @@ module rp_tb_apb (
   // ==========================================================================
   // Transfers
   // ==========================================================================
-  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                        output logic [31:0] rdata, output bit err, output bit timeout);
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit err, output bit timeout);
     int wait_cycles = 0;
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -66,14 +66,14 @@ module rp_tb_apb (
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     bit err, timeout;
-    access(1'b1, addr, data, rdata, err, timeout);
+    access (1'b1, addr, data, rdata, err, timeout);
     if (timeout) tb_error($sformatf("APB write %h timed out", addr));
     else if (err) tb_error($sformatf("APB write %h got PSLVERR", addr));
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data);
     bit err, timeout;
-    access(1'b0, addr, 32'h0, data, err, timeout);
+    access (1'b0, addr, 32'h0, data, err, timeout);
     if (timeout) tb_error($sformatf("APB read %h timed out", addr));
     else if (err) tb_error($sformatf("APB read %h got PSLVERR", addr));
   endtask
@@ -89,7 +89,7 @@ module rp_tb_apb (
   task automatic expect_error(input bit write, input logic [15:0] addr);
     logic [31:0] rdata;
     bit err, timeout;
-    access(write, addr, 32'h0, rdata, err, timeout);
+    access (write, addr, 32'h0, rdata, err, timeout);
     if (timeout) tb_error($sformatf("APB access %h timed out", addr));
     else if (!err) tb_error($sformatf("APB access %h completed without PSLVERR", addr));
   endtask

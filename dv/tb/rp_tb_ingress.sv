@@ -19,25 +19,25 @@ module rp_tb_ingress #(
     input  logic                   rst_n_next,
     output logic                   s_enq_valid,
     input  logic                   s_enq_ready,
-    output logic [13:0]            s_enq_length,
-    output logic [PORT_W-1:0]      s_enq_port,
-    output logic [2:0]             s_enq_prio,
-    output logic [DEST_W-1:0]      s_enq_dest,
-    output logic [3:0]             s_enq_queue,
+    output logic [           13:0] s_enq_length,
+    output logic [     PORT_W-1:0] s_enq_port,
+    output logic [            2:0] s_enq_prio,
+    output logic [     DEST_W-1:0] s_enq_dest,
+    output logic [            3:0] s_enq_queue,
     input  logic [NUM_PORTS*8-1:0] xoff_tx
 );
 
   import rp_tb_pkg::*;
   import rp_tm_model_pkg::*;
 
-  localparam int NUM_PG    = NUM_PORTS * 8;
-  localparam int HIST      = 64;
+  localparam int NUM_PG = NUM_PORTS * 8;
+  localparam int HIST = 64;
 
-  logic [NUM_PORTS*8-1:0] xoff_hist [HIST];
-  logic [NUM_PORTS*8-1:0] xoff_seen;
-  longint                 acc       [NUM_PORTS];
-  int                     rr;
-  rp_req                  next_req  [NUM_PORTS];
+  logic   [NUM_PORTS*8-1:0] xoff_hist [     HIST];
+  logic   [NUM_PORTS*8-1:0] xoff_seen;
+  longint                   acc       [NUM_PORTS];
+  int                       rr;
+  rp_req                    next_req  [NUM_PORTS];
 
   // ==========================================================================
   // XOFF as seen by the link peers
@@ -49,7 +49,7 @@ module rp_tb_ingress #(
 
   always_comb begin
     if (xoff_delay <= 0) xoff_seen = xoff_tx;
-    else xoff_seen = xoff_hist[(xoff_delay > HIST) ? HIST - 1 : xoff_delay - 1];
+    else xoff_seen = xoff_hist[(xoff_delay>HIST)?HIST-1 : xoff_delay-1];
   end
 
   // ==========================================================================
@@ -71,7 +71,7 @@ module rp_tb_ingress #(
       int best_size = 0;
       dport = (gen_dest_mode[p] == DEST_SAME) ? p : gen_dest[p];
       for (int q = gen_queue[p]; q < gen_queue[p] + gen_queue_span[p]; q++) begin
-        int size = model.queues[dport * QPP + q].size() + queued_for(dport * QPP + q);
+        int size = model.queues[dport*QPP+q].size() + queued_for(dport * QPP + q);
         if (best < 0 || size < best_size) begin
           best      = q;
           best_size = size;
@@ -109,30 +109,31 @@ module rp_tb_ingress #(
   function automatic int queued_for(int gq);
     int sum = 0;
     for (int i = 0; i < MAX_PG; i++)
-      for (int k = 0; k < pending[i].size(); k++)
-        if (pending[i][k].queue == gq % QPP && pending[i][k].dest[gq / QPP]) sum++;
+    for (int k = 0; k < pending[i].size(); k++)
+    if (pending[i][k].queue == gq % QPP && pending[i][k].dest[gq/QPP]) sum++;
     for (int k = 0; k < model.pend.size(); k++)
-      if (!model.pend[k].malformed && model.pend[k].gq == gq) sum++;
+    if (!model.pend[k].malformed && model.pend[k].gq == gq) sum++;
     if (model.granting != null && model.granting.gq == gq) sum++;
     return sum;
   endfunction
 
   function automatic int pending_of_port(int p);
     int sum = 0;
-    for (int i = 0; i < 8; i++) sum += pending[p * 8 + i].size();
+    for (int i = 0; i < 8; i++) sum += pending[p*8+i].size();
     return sum;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        acc[p]      <= 0;
+        acc[p] <= 0;
         next_req[p] = null;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (gen_on[p] && (gen_limit[p] < 0 || gen_count[p] < gen_limit[p]) &&
-            pending_of_port(p) < gen_depth) begin
+        if (gen_on[p] && (gen_limit[p] < 0 || gen_count[p] < gen_limit[p]) && pending_of_port(
+                p
+            ) < gen_depth) begin
           longint next_acc;
           longint cost;
           if (next_req[p] == null) next_req[p] = make_req(p);
@@ -142,8 +143,8 @@ module rp_tb_ingress #(
           next_acc = acc[p] + gen_rate[p];
           cost     = longint'(next_req[p].len + WIRE_OVERHEAD) * RATE_ONE;
           if (gen_rate[p] < 0 || next_acc >= cost) begin
-            if (!xoff_seen[p * 8 + next_req[p].prio]) begin
-              pending[p * 8 + next_req[p].prio].push_back(next_req[p]);
+            if (!xoff_seen[p*8+next_req[p].prio]) begin
+              pending[p*8+next_req[p].prio].push_back(next_req[p]);
               gen_count[p]++;
               next_req[p] = null;
             end
@@ -202,7 +203,7 @@ module rp_tb_ingress #(
         s_enq_dest   <= req.dest[DEST_W-1:0];
         s_enq_queue  <= req.queue[3:0];
       end else begin
-        s_enq_valid  <= 1'b0;
+        s_enq_valid <= 1'b0;
       end
     end
   end

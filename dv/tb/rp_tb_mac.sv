@@ -18,7 +18,7 @@ module rp_tb_mac #(
     input  logic              m_deq_ready,
     input  logic [PORT_W-1:0] m_deq_port,
     input  logic              m_deq_last,
-    input  logic [8:0]        m_deq_bytes,
+    input  logic [       8:0] m_deq_bytes,
     output logic              credit_return
 );
 
@@ -46,7 +46,9 @@ module rp_tb_mac #(
 
       // A frame of L bytes takes L + 20 bytes of wire time
       if (fifo_bytes.size() > 0) begin
-        automatic longint cost = longint'(fifo_bytes[0] + (fifo_last[0] ? WIRE_OVERHEAD : 0)) * RATE_ONE;
+        automatic
+        longint
+        cost = longint'(fifo_bytes[0] + (fifo_last[0] ? WIRE_OVERHEAD : 0)) * RATE_ONE;
         if (mac_unlimited[PORT]) begin
           drained = 1;
         end else begin

@@ -9,10 +9,10 @@ package rp_tb_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int MAX_PORTS    = 32;
-  localparam int MAX_PG       = MAX_PORTS * 8;
-  localparam int RATE_ONE     = 65536;
-  localparam int CLOCK_MHZ    = 384;
+  localparam int MAX_PORTS = 32;
+  localparam int MAX_PG = MAX_PORTS * 8;
+  localparam int RATE_ONE = 65536;
+  localparam int CLOCK_MHZ = 384;
   localparam int WIRE_OVERHEAD = 20;
 
   // ==========================================================================
@@ -49,47 +49,47 @@ package rp_tb_pkg;
   // Shared state
   // ==========================================================================
   rp_tm_model model;
-  longint     cycle;
+  longint cycle;
 
   // Traffic generator per ingress port
-  bit         gen_on        [MAX_PORTS];
-  longint     gen_rate      [MAX_PORTS];
-  len_mode_e  gen_len_mode  [MAX_PORTS];
-  int         gen_len       [MAX_PORTS];
-  int         gen_len_max   [MAX_PORTS];
-  dest_mode_e gen_dest_mode [MAX_PORTS];
-  int         gen_dest      [MAX_PORTS];
-  int         gen_prio      [MAX_PORTS];
-  int         gen_queue     [MAX_PORTS];
-  bit         gen_random_pq [MAX_PORTS];
-  int         gen_queue_span[MAX_PORTS];
-  int         gen_queue_step[MAX_PORTS];
-  longint     gen_limit     [MAX_PORTS];
-  int         gen_keep      [MAX_PORTS];
-  longint     gen_count     [MAX_PORTS];
-  int         gen_depth;
+  bit gen_on[MAX_PORTS];
+  longint gen_rate[MAX_PORTS];
+  len_mode_e gen_len_mode[MAX_PORTS];
+  int gen_len[MAX_PORTS];
+  int gen_len_max[MAX_PORTS];
+  dest_mode_e gen_dest_mode[MAX_PORTS];
+  int gen_dest[MAX_PORTS];
+  int gen_prio[MAX_PORTS];
+  int gen_queue[MAX_PORTS];
+  bit gen_random_pq[MAX_PORTS];
+  int gen_queue_span[MAX_PORTS];
+  int gen_queue_step[MAX_PORTS];
+  longint gen_limit[MAX_PORTS];
+  int gen_keep[MAX_PORTS];
+  longint gen_count[MAX_PORTS];
+  int gen_depth;
 
   // Pending requests per ingress port and priority, and raw requests
-  rp_req      pending       [MAX_PG][$];
-  rp_req      raw_q         [$];
+  rp_req pending[MAX_PG][$];
+  rp_req raw_q[$];
 
   // Backpressure in percent of cycles with ready low
-  int         grant_bp;
-  int         deq_bp;
+  int grant_bp;
+  int deq_bp;
 
   // MACs
-  longint     mac_rate      [MAX_PORTS];
-  bit         mac_unlimited [MAX_PORTS];
-  int         xoff_delay;
-  longint     mac_wire_bytes[MAX_PORTS];
-  longint     mac_cells     [MAX_PORTS];
-  int         mac_errors;
+  longint mac_rate[MAX_PORTS];
+  bit mac_unlimited[MAX_PORTS];
+  int xoff_delay;
+  longint mac_wire_bytes[MAX_PORTS];
+  longint mac_cells[MAX_PORTS];
+  int mac_errors;
 
   // Handshake counters
-  longint     n_enq_hs;
-  longint     n_grant_hs;
-  longint     n_deq_hs;
-  int         tb_errors;
+  longint n_enq_hs;
+  longint n_grant_hs;
+  longint n_deq_hs;
+  int tb_errors;
 
   // ==========================================================================
   // Helpers

@@ -19,91 +19,91 @@ module tb;
   // Build
   // ==========================================================================
 `ifdef RP_TB_BUILD_B
-  localparam int NUM_PORTS       = 4;
+  localparam int NUM_PORTS = 4;
   localparam int QUEUES_PER_PORT = 16;
-  localparam int CLASS_GROUPS    = 4;
-  localparam int BUILD           = `RP_BUILD_B;
+  localparam int CLASS_GROUPS = 4;
+  localparam int BUILD = `RP_BUILD_B;
 `else
-  localparam int NUM_PORTS       = 18;
+  localparam int NUM_PORTS = 18;
   localparam int QUEUES_PER_PORT = 8;
-  localparam int CLASS_GROUPS    = 4;
-  localparam int BUILD           = `RP_BUILD_A;
+  localparam int CLASS_GROUPS = 4;
+  localparam int BUILD = `RP_BUILD_A;
 `endif
-  localparam int NUM_CELLS       = 16384;
-  localparam int COPY_ENTRIES    = 4096;
+  localparam int NUM_CELLS = 16384;
+  localparam int COPY_ENTRIES = 4096;
 
-  localparam int PORT_W          = $clog2(NUM_PORTS);
-  localparam int DEST_W          = 1 << PORT_W;
-  localparam int QID_W           = $clog2(QUEUES_PER_PORT);
-  localparam int CELL_W          = $clog2(NUM_CELLS);
-  localparam int NUM_QUEUES      = NUM_PORTS * QUEUES_PER_PORT;
-  localparam int NC_QUEUE        = QUEUES_PER_PORT - 1;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int DEST_W = 1 << PORT_W;
+  localparam int QID_W = $clog2(QUEUES_PER_PORT);
+  localparam int CELL_W = $clog2(NUM_CELLS);
+  localparam int NUM_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
+  localparam int NC_QUEUE = QUEUES_PER_PORT - 1;
 
-  localparam real HALF_PERIOD    = 1.3;
+  localparam real HALF_PERIOD = 1.3;
 
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam bit [15:0] REG_ID               = 16'h0000;
-  localparam bit [15:0] REG_SIZES            = 16'h0004;
-  localparam bit [15:0] REG_APPLY            = 16'h0038;
-  localparam bit [15:0] REG_MALFORMED_DROPS  = 16'h0040;
-  localparam bit [15:0] REG_LOSSLESS_DROPS   = 16'h0044;
-  localparam bit [15:0] REG_SHARED_USED      = 16'h0050;
-  localparam bit [15:0] REG_FREE_CELLS       = 16'h0054;
+  localparam bit [15:0] REG_ID = 16'h0000;
+  localparam bit [15:0] REG_SIZES = 16'h0004;
+  localparam bit [15:0] REG_APPLY = 16'h0038;
+  localparam bit [15:0] REG_MALFORMED_DROPS = 16'h0040;
+  localparam bit [15:0] REG_LOSSLESS_DROPS = 16'h0044;
+  localparam bit [15:0] REG_SHARED_USED = 16'h0050;
+  localparam bit [15:0] REG_FREE_CELLS = 16'h0054;
   localparam bit [15:0] REG_G_QUANTUM_SHADOW = 16'h0800;
   localparam bit [15:0] REG_Q_QUANTUM_SHADOW = 16'h1000;
-  localparam bit [15:0] REG_UNMAPPED         = 16'h0008;
-  localparam bit [31:0] ID_VALUE             = 32'h5250_5400 + BUILD;
-  localparam bit [31:0] SIZES_VALUE          = {8'd0, 8'(CLASS_GROUPS), 8'(QUEUES_PER_PORT), 8'(NUM_PORTS)};
+  localparam bit [15:0] REG_UNMAPPED = 16'h0008;
+  localparam bit [31:0] ID_VALUE = 32'h5250_5400 + BUILD;
+  localparam bit [31:0] SIZES_VALUE = {8'd0, 8'(CLASS_GROUPS), 8'(QUEUES_PER_PORT), 8'(NUM_PORTS)};
 
   // ==========================================================================
   // Signals
   // ==========================================================================
-  logic                          clk;
-  logic                          rst_n;
-  logic                          rst_n_next;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      rst_n_next;
 
-  logic                          s_enq_valid;
-  logic                          s_enq_ready;
-  logic [`RP_LEN_W-1:0]          s_enq_length;
-  logic [PORT_W-1:0]             s_enq_port;
-  logic [`RP_PRIO_W-1:0]         s_enq_prio;
-  logic [DEST_W-1:0]             s_enq_dest;
-  logic [`RP_QUEUE_IN_W-1:0]     s_enq_queue;
+  logic                      s_enq_valid;
+  logic                      s_enq_ready;
+  logic [     `RP_LEN_W-1:0] s_enq_length;
+  logic [        PORT_W-1:0] s_enq_port;
+  logic [    `RP_PRIO_W-1:0] s_enq_prio;
+  logic [        DEST_W-1:0] s_enq_dest;
+  logic [`RP_QUEUE_IN_W-1:0] s_enq_queue;
 
-  logic                          m_grant_valid;
-  logic                          m_grant_ready;
-  logic [CELL_W-1:0]             m_grant_cell;
-  logic                          m_grant_first;
-  logic                          m_grant_last;
-  logic                          m_grant_drop;
+  logic                      m_grant_valid;
+  logic                      m_grant_ready;
+  logic [        CELL_W-1:0] m_grant_cell;
+  logic                      m_grant_first;
+  logic                      m_grant_last;
+  logic                      m_grant_drop;
 
-  logic                          m_deq_valid;
-  logic                          m_deq_ready;
-  logic [CELL_W-1:0]             m_deq_cell;
-  logic [PORT_W-1:0]             m_deq_port;
-  logic [QID_W-1:0]              m_deq_queue;
-  logic                          m_deq_first;
-  logic                          m_deq_last;
-  logic [`RP_BYTES_W-1:0]        m_deq_bytes;
-  logic                          m_deq_mark;
+  logic                      m_deq_valid;
+  logic                      m_deq_ready;
+  logic [        CELL_W-1:0] m_deq_cell;
+  logic [        PORT_W-1:0] m_deq_port;
+  logic [         QID_W-1:0] m_deq_queue;
+  logic                      m_deq_first;
+  logic                      m_deq_last;
+  logic [   `RP_BYTES_W-1:0] m_deq_bytes;
+  logic                      m_deq_mark;
 
-  logic [NUM_PORTS-1:0]          credit_return;
-  logic [NUM_PORTS*8-1:0]        pause_rx;
-  logic [NUM_PORTS*8-1:0]        xoff_tx;
-  logic                          stat_sched_eval;
+  logic [     NUM_PORTS-1:0] credit_return;
+  logic [   NUM_PORTS*8-1:0] pause_rx;
+  logic [   NUM_PORTS*8-1:0] xoff_tx;
+  logic                      stat_sched_eval;
 
-  logic                          s_apb_psel;
-  logic                          s_apb_penable;
-  logic                          s_apb_pwrite;
-  logic [`RP_APB_ADDR_W-1:0]     s_apb_paddr;
-  logic [`RP_APB_DATA_W-1:0]     s_apb_pwdata;
-  logic [3:0]                    s_apb_pstrb;
-  logic [2:0]                    s_apb_pprot;
-  logic [`RP_APB_DATA_W-1:0]     s_apb_prdata;
-  logic                          s_apb_pready;
-  logic                          s_apb_pslverr;
+  logic                      s_apb_psel;
+  logic                      s_apb_penable;
+  logic                      s_apb_pwrite;
+  logic [`RP_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [`RP_APB_DATA_W-1:0] s_apb_pwdata;
+  logic [               3:0] s_apb_pstrb;
+  logic [               2:0] s_apb_pprot;
+  logic [`RP_APB_DATA_W-1:0] s_apb_prdata;
+  logic                      s_apb_pready;
+  logic                      s_apb_pslverr;
 
   // ==========================================================================
   // Clock and reset
@@ -234,9 +234,9 @@ module tb;
   // ==========================================================================
   // Monitors into the model
   // ==========================================================================
-  longint     first_cycle_enq;
-  bit         expect_first_enq;
-  bit         first_enq_seen;
+  longint first_cycle_enq;
+  bit     expect_first_enq;
+  bit     first_enq_seen;
 
   always @(posedge clk) begin
     cycle++;
@@ -251,8 +251,14 @@ module tb;
 
       if (s_enq_valid && s_enq_ready) begin
         n_enq_hs++;
-        void'(model.on_enq(cycle, int'(s_enq_length), int'(s_enq_port), int'(s_enq_prio),
-                           32'(s_enq_dest), int'(s_enq_queue)));
+        void'(model.on_enq(
+            cycle,
+            int'(s_enq_length),
+            int'(s_enq_port),
+            int'(s_enq_prio),
+            32'(s_enq_dest),
+            int'(s_enq_queue)
+        ));
         if (expect_first_enq) first_enq_seen = 1;
       end
       if (expect_first_enq && !(s_enq_valid && s_enq_ready))
@@ -269,7 +275,7 @@ module tb;
   // ==========================================================================
   // Configuration and setup
   // ==========================================================================
-  string test_name;
+  string  test_name;
   longint watchdog_limit;
 
   function automatic void set_mac_line_rates(int scale);
@@ -302,7 +308,7 @@ module tb;
     repeat (cycles) @(posedge clk);
     rst_n_next <= 1'b1;
     @(posedge clk);
-    rst_n      <= 1'b1;
+    rst_n <= 1'b1;
   endtask
 
   function automatic void reset_models();
@@ -327,12 +333,14 @@ module tb;
       @(posedge clk);
       gen_busy = 0;
       for (int p = 0; p < NUM_PORTS; p++)
-        if (gen_on[p] && (gen_limit[p] < 0 || gen_count[p] < gen_limit[p])) gen_busy = 1;
+      if (gen_on[p] && (gen_limit[p] < 0 || gen_count[p] < gen_limit[p])) gen_busy = 1;
     end while ((gen_busy || pending_count() != 0 || s_enq_valid || model.backlog() != 0) &&
                cycle - start < max_cycles);
     if (cycle - start >= max_cycles)
-      tb_error($sformatf("traffic did not drain within %0d cycles (%0d packets left)", max_cycles,
-                         model.backlog()));
+      tb_error(
+          $sformatf(
+          "traffic did not drain within %0d cycles (%0d packets left)", max_cycles, model.backlog()
+          ));
     wait_cycles(64);
   endtask
 
@@ -353,8 +361,7 @@ module tb;
     model.print_stats(test_name);
     $display("%s: cycles %0d, s_enq %0d, grant beats %0d, m_deq cells %0d", test_name, cycle,
              n_enq_hs, n_grant_hs, n_deq_hs);
-    if (model.n_enq == 0 || model.n_grant_beats == 0)
-      tb_error("the test saw no traffic");
+    if (model.n_enq == 0 || model.n_grant_beats == 0) tb_error("the test saw no traffic");
     if (model.errors != 0 || tb_errors != 0) begin
       $display("TEST FAILED: %0d model errors, %0d testbench errors", model.errors, tb_errors);
       $error("test %s failed", test_name);
@@ -448,14 +455,15 @@ module tb;
     expected++;
     wait_drained(50000);
     if (model.n_malformed != expected)
-      tb_error($sformatf("model counted %0d malformed drops, expected %0d", model.n_malformed, expected));
+      tb_error($sformatf(
+               "model counted %0d malformed drops, expected %0d", model.n_malformed, expected));
     u_apb.expect_read(REG_MALFORMED_DROPS, expected);
   endtask
 
   // 64-byte unicast on every port with unlimited MACs
   task automatic test_full_rate();
     longint c0, e0, g0, d0, span;
-    real    enq_rate, grant_rate, deq_rate;
+    real enq_rate, grant_rate, deq_rate;
     int slots_total = 0;
     set_mac_unlimited();
 
@@ -490,7 +498,7 @@ module tb;
   // 64-byte unicast at line rate on every port
   task automatic test_line_rate(longint window);
     longint c0;
-    longint b0[MAX_PORTS];
+    longint b0         [MAX_PORTS];
     int     misses = 0;
     set_mac_line_rates(1);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -507,8 +515,8 @@ module tb;
     wait_cycles(window);
     for (int p = 0; p < NUM_PORTS; p++) begin
       real expected = real'(line_rate(p)) / RATE_ONE * real'(cycle - c0);
-      real seen     = real'(mac_wire_bytes[p] - b0[p]);
-      real ratio    = seen / expected;
+      real seen = real'(mac_wire_bytes[p] - b0[p]);
+      real ratio = seen / expected;
       $display("line_rate: port %0d at %.4f of line rate (%0d wire bytes)", p, ratio,
                mac_wire_bytes[p] - b0[p]);
       if (ratio < 0.995) misses++;
@@ -662,7 +670,7 @@ module tb;
     int queue_quanta[] = new[QUEUES_PER_PORT];
     int group_quanta[] = new[CLASS_GROUPS];
     int target = 0;
-    int span   = QUEUES_PER_PORT - 1;
+    int span = QUEUES_PER_PORT - 1;
 
     for (int q = 0; q < QUEUES_PER_PORT; q++) queue_quanta[q] = 9216 * (1 + q % 3) + 1500 * (q % 2);
     for (int g = 0; g < CLASS_GROUPS; g++) group_quanta[g] = 9216 * (1 + g % 3);
@@ -685,10 +693,15 @@ module tb;
     model.clear_shares();
     model.fair_enable = 1;
     wait_cycles(200000);
-    $display("fairness: worst excess over one quantum plus 9216 bytes: %0d bytes", model.fair_worst);
+    $display("fairness: worst excess over one quantum plus 9216 bytes: %0d bytes",
+             model.fair_worst);
     for (int q = 0; q < span; q++)
-      $display("fairness: queue %0d quantum %0d served %0d bytes", q, queue_quanta[q],
-               model.drr_bytes_q[target * QUEUES_PER_PORT + q]);
+      $display(
+          "fairness: queue %0d quantum %0d served %0d bytes",
+          q,
+          queue_quanta[q],
+          model.drr_bytes_q[target*QUEUES_PER_PORT+q]
+      );
     if (model.fair_worst > 0) tb_error($sformatf("share exceeded by %0d bytes", model.fair_worst));
     model.fair_enable = 0;
     stop_generators();
@@ -698,18 +711,18 @@ module tb;
   // Pause on a lossless queue in mid-round
   task automatic test_pause_mid_round();
     int lossless_q = 3;
-    int pause_bit  = 0 * 8 + model.cfg_prio_map[lossless_q];
+    int pause_bit = 0 * 8 + model.cfg_prio_map[lossless_q];
     set_mac_line_rates(1);
     xoff_delay = 40;
     for (int p = 1; p < 7; p++) begin
-      gen_on[p]         = 1;
-      gen_rate[p]       = line_rate(p);
-      gen_len_mode[p]   = LEN_MIXED;
-      gen_dest_mode[p]  = DEST_FIXED;
-      gen_dest[p]       = 0;
-      gen_queue[p]      = p - 1;
-      gen_prio[p]       = model.cfg_prio_map[p - 1];
-      gen_limit[p]      = 200;
+      gen_on[p]        = 1;
+      gen_rate[p]      = line_rate(p);
+      gen_len_mode[p]  = LEN_MIXED;
+      gen_dest_mode[p] = DEST_FIXED;
+      gen_dest[p]      = 0;
+      gen_queue[p]     = p - 1;
+      gen_prio[p]      = model.cfg_prio_map[p-1];
+      gen_limit[p]     = 200;
     end
     for (int k = 0; k < 6; k++) begin
       wait_cycles(3000 + ($urandom % 500));

@@ -11,19 +11,19 @@ package rp_tm_model_pkg;
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int CELL_BYTES   = 256;
-  localparam int MAX_LEN      = 9216;
-  localparam int MAX_CELLS    = 36;
-  localparam int NUM_PRIO     = 8;
+  localparam int CELL_BYTES = 256;
+  localparam int MAX_LEN = 9216;
+  localparam int MAX_CELLS = 36;
+  localparam int NUM_PRIO = 8;
   localparam int NUM_PROFILES = 4;
-  localparam int CREDITS      = 16;
-  localparam int QUANTUM_MAX  = (1 << 17) - 1;
+  localparam int CREDITS = 16;
+  localparam int QUANTUM_MAX = (1 << 17) - 1;
 
   // Slack around the points where the model can see a release. A release seen
   // at m_deq in cycle t reaches the counters within this many cycles, and a
   // pick lies at most this far ahead of the state it was decided on.
-  localparam longint REL_SLACK   = 8;
-  localparam longint PICK_SLACK  = 16;
+  localparam longint REL_SLACK = 8;
+  localparam longint PICK_SLACK = 16;
 
 
   typedef enum int {
@@ -36,40 +36,40 @@ package rp_tm_model_pkg;
   // Packet record
   // ==========================================================================
   class rp_packet;
-    int          id;
-    int          len;
-    int          ncells;
-    int          in_port;
-    int          prio;
-    bit [31:0]   dest;
-    int          queue;
-    bit          malformed;
-    bit          dropped;
-    bit          admitted;
-    int          dport;
-    int          gq;
-    int          pg;
-    int          mark_exp;
-    int          cells[$];
-    int          cells_out;
-    longint      t_enq;
-    longint      t_first_grant;
-    longint      t_last_grant;
-    longint      t_first_deq;
-    longint      t_last_deq;
-    bit          epoch_ok;
+    int            id;
+    int            len;
+    int            ncells;
+    int            in_port;
+    int            prio;
+    bit     [31:0] dest;
+    int            queue;
+    bit            malformed;
+    bit            dropped;
+    bit            admitted;
+    int            dport;
+    int            gq;
+    int            pg;
+    int            mark_exp;
+    int            cells         [$];
+    int            cells_out;
+    longint        t_enq;
+    longint        t_first_grant;
+    longint        t_last_grant;
+    longint        t_first_deq;
+    longint        t_last_deq;
+    bit            epoch_ok;
 
     function new(int id);
-      this.id       = id;
-      mark_exp      = -1;
-      t_first_deq   = -1;
-      t_last_deq    = -1;
-      epoch_ok      = 1;
+      this.id     = id;
+      mark_exp    = -1;
+      t_first_deq = -1;
+      t_last_deq  = -1;
+      epoch_ok    = 1;
     endfunction
 
     function string show();
-      return $sformatf("pkt#%0d len=%0d port=%0d prio=%0d dest=%h q=%0d",
-                       id, len, in_port, prio, dest, queue);
+      return $sformatf("pkt#%0d len=%0d port=%0d prio=%0d dest=%h q=%0d", id, len, in_port, prio,
+                       dest, queue);
     endfunction
   endclass
 
@@ -93,99 +93,99 @@ package rp_tm_model_pkg;
   class rp_tm_model;
 
     // Build
-    int num_ports;
-    int qpp;
-    int class_groups;
-    int num_cells;
-    int build;
-    int num_queues;
-    int qpg;
-    int nc_queue;
+    int                num_ports;
+    int                qpp;
+    int                class_groups;
+    int                num_cells;
+    int                build;
+    int                num_queues;
+    int                qpg;
+    int                nc_queue;
 
     // Configuration as held by the block
-    int cfg_shared_size;
-    int cfg_prof_min  [NUM_PROFILES];
-    int cfg_prof_hdrm [NUM_PROFILES];
-    int cfg_prof_xoff [NUM_PROFILES];
-    int cfg_prof_xon  [NUM_PROFILES];
-    int cfg_pg_prof   [];
-    bit [7:0] cfg_lossless_mask[];
-    int cfg_prio_map  [];
-    int cfg_q_alpha   [];
-    int cfg_q_mark    [];
-    int cfg_q_quantum [];
-    int cfg_g_quantum [];
-    bit q_quantum_known[];
-    bit g_quantum_known[];
-    bit cfg_known;
-    longint pause_slack;
-    bit quanta_known;
+    int                cfg_shared_size;
+    int                cfg_prof_min     [NUM_PROFILES];
+    int                cfg_prof_hdrm    [NUM_PROFILES];
+    int                cfg_prof_xoff    [NUM_PROFILES];
+    int                cfg_prof_xon     [NUM_PROFILES];
+    int                cfg_pg_prof      [          ];
+    bit          [7:0] cfg_lossless_mask[          ];
+    int                cfg_prio_map     [          ];
+    int                cfg_q_alpha      [          ];
+    int                cfg_q_mark       [          ];
+    int                cfg_q_quantum    [          ];
+    int                cfg_g_quantum    [          ];
+    bit                q_quantum_known  [          ];
+    bit                g_quantum_known  [          ];
+    bit                cfg_known;
+    longint            pause_slack;
+    bit                quanta_known;
 
     // Accounting state
-    int          used      [];
-    int          hdrm_lo   [];
-    int          hdrm_hi   [];
-    xoff_state_e xoff      [];
-    int          qused     [];
-    bit          dropmode  [];
-    rp_release   ing_rel   [$];
-    rp_release   egr_rel   [$];
+    int                used             [          ];
+    int                hdrm_lo          [          ];
+    int                hdrm_hi          [          ];
+    xoff_state_e       xoff             [          ];
+    int                qused            [          ];
+    bit                dropmode         [          ];
+    rp_release         ing_rel          [           $];
+    rp_release         egr_rel          [           $];
 
     // Packet flow
-    int        next_id;
-    rp_packet  pend      [$];
-    rp_packet  granting;
-    int        grant_index;
-    rp_packet  queues    [][$];
-    rp_packet  port_cur  [];
-    rp_packet  port_hist [][$];
+    int                next_id;
+    rp_packet          pend             [           $];
+    rp_packet          granting;
+    int                grant_index;
+    rp_packet          queues           [           ]  [ $];
+    rp_packet          port_cur         [          ];
+    rp_packet          port_hist        [           ]  [ $];
 
     // Buffer model
-    bit        ptr_ref   [];
-    bit        ptr_written[];
-    longint    ptr_grant_t[];
-    longint    ptr_free_t [];
-    int        ptr_pkt   [];
-    int        in_use;
-    int        in_use_max;
+    bit                ptr_ref          [          ];
+    bit                ptr_written      [          ];
+    longint            ptr_grant_t      [          ];
+    longint            ptr_free_t       [          ];
+    int                ptr_pkt          [          ];
+    int                in_use;
+    int                in_use_max;
 
     // Pause history per port and priority
-    longint    pause_last_high[];
-    bit        pause_now     [];
+    longint            pause_last_high  [          ];
+    bit                pause_now        [          ];
 
     // Scheduler replay per port
-    int        drr_cur_g    [];
-    int        drr_cur_q    [][];
-    int        drr_gdef_lo  [][];
-    int        drr_gdef_hi  [][];
-    int        drr_qdef_lo  [];
-    int        drr_qdef_hi  [];
-    rp_packet  drr_last_pkt [];
-    longint    drr_q_last_lo[];
-    longint    drr_g_last_lo[][];
-    longint    drr_bytes_q  [];
-    longint    drr_bytes_g  [][];
-    longint    drr_bytes_port[];
-    longint    fair_worst;
-    bit        fair_enable;
-    bit        drr_check_enable;
-    int        trace_port;
+    int                drr_cur_g        [          ];
+    int                drr_cur_q        [           ]  [];
+    int                drr_gdef_lo      [           ]  [];
+    int                drr_gdef_hi      [           ]  [];
+    int                drr_qdef_lo      [          ];
+    int                drr_qdef_hi      [          ];
+    rp_packet          drr_last_pkt     [          ];
+    longint            drr_q_last_lo    [          ];
+    longint            drr_g_last_lo    [           ]  [];
+    longint            drr_bytes_q      [          ];
+    longint            drr_bytes_g      [           ]  [];
+    longint            drr_bytes_port   [          ];
+    longint            fair_worst;
+    bit                fair_enable;
+    bit                drr_check_enable;
+    int                trace_port;
 
     // Statistics
-    int        errors;
-    longint    n_enq;
-    longint    n_malformed;
-    longint    n_drops;
-    longint    n_lossless_drops;
-    longint    n_admitted;
-    longint    n_grant_beats;
-    longint    n_deq_cells;
-    longint    n_deq_pkts;
-    longint    n_in_between;
-    longint    n_marks;
-    longint    port_deq_bytes[];
-    longint    now;
-    int        max_errors_shown;
+    int                errors;
+    longint            n_enq;
+    longint            n_malformed;
+    longint            n_drops;
+    longint            n_lossless_drops;
+    longint            n_admitted;
+    longint            n_grant_beats;
+    longint            n_deq_cells;
+    longint            n_deq_pkts;
+    longint            n_in_between;
+    longint            n_marks;
+    longint            port_deq_bytes   [          ];
+    longint            now;
+    int                max_errors_shown;
 
     function new(int num_ports, int qpp, int class_groups, int num_cells, int build);
       this.num_ports    = num_ports;
@@ -210,34 +210,34 @@ package rp_tm_model_pkg;
       q_quantum_known   = new[num_queues];
       g_quantum_known   = new[num_ports * class_groups];
 
-      used      = new[num_ports * NUM_PRIO];
-      hdrm_lo   = new[num_ports * NUM_PRIO];
-      hdrm_hi   = new[num_ports * NUM_PRIO];
-      xoff      = new[num_ports * NUM_PRIO];
-      qused     = new[num_queues];
-      dropmode  = new[num_queues];
-      queues    = new[num_queues];
-      port_cur  = new[num_ports];
-      port_hist = new[num_ports];
+      used              = new[num_ports * NUM_PRIO];
+      hdrm_lo           = new[num_ports * NUM_PRIO];
+      hdrm_hi           = new[num_ports * NUM_PRIO];
+      xoff              = new[num_ports * NUM_PRIO];
+      qused             = new[num_queues];
+      dropmode          = new[num_queues];
+      queues            = new[num_queues];
+      port_cur          = new[num_ports];
+      port_hist         = new[num_ports];
 
-      ptr_ref     = new[num_cells];
-      ptr_written = new[num_cells];
-      ptr_grant_t = new[num_cells];
-      ptr_free_t  = new[num_cells];
-      ptr_pkt     = new[num_cells];
+      ptr_ref           = new[num_cells];
+      ptr_written       = new[num_cells];
+      ptr_grant_t       = new[num_cells];
+      ptr_free_t        = new[num_cells];
+      ptr_pkt           = new[num_cells];
 
-      pause_last_high = new[num_ports * NUM_PRIO];
-      pause_now       = new[num_ports * NUM_PRIO];
+      pause_last_high   = new[num_ports * NUM_PRIO];
+      pause_now         = new[num_ports * NUM_PRIO];
 
-      drr_cur_g    = new[num_ports];
-      drr_cur_q    = new[num_ports];
-      drr_gdef_lo  = new[num_ports];
-      drr_gdef_hi  = new[num_ports];
-      drr_bytes_g  = new[num_ports];
-      drr_g_last_lo = new[num_ports];
+      drr_cur_g         = new[num_ports];
+      drr_cur_q         = new[num_ports];
+      drr_gdef_lo       = new[num_ports];
+      drr_gdef_hi       = new[num_ports];
+      drr_bytes_g       = new[num_ports];
+      drr_g_last_lo     = new[num_ports];
       foreach (drr_cur_q[p]) begin
         drr_g_last_lo[p] = new[class_groups];
-        drr_cur_q[p]   = new[class_groups];
+        drr_cur_q[p] = new[class_groups];
         drr_gdef_lo[p] = new[class_groups];
         drr_gdef_hi[p] = new[class_groups];
         drr_bytes_g[p] = new[class_groups];
@@ -279,7 +279,8 @@ package rp_tm_model_pkg;
           cfg_prof_xon[i]  = (i == 1) ? 192 : 0;
         end
       end
-      foreach (cfg_pg_prof[g]) cfg_pg_prof[g] = ((g % NUM_PRIO) == 3 || (g % NUM_PRIO) == 4) ? 1 : 0;
+      foreach (cfg_pg_prof[g])
+      cfg_pg_prof[g] = ((g % NUM_PRIO) == 3 || (g % NUM_PRIO) == 4) ? 1 : 0;
       foreach (cfg_lossless_mask[p]) cfg_lossless_mask[p] = 8'b0001_1000;
       for (int q = 0; q < qpp; q++) cfg_prio_map[q] = q * NUM_PRIO / qpp;
       foreach (cfg_q_alpha[i]) cfg_q_alpha[i] = 5;
@@ -297,11 +298,11 @@ package rp_tm_model_pkg;
 
     function bit q_lossless(int gq);
       int p = gq / qpp;
-      return cfg_lossless_mask[p][cfg_prio_map[gq % qpp]];
+      return cfg_lossless_mask[p][cfg_prio_map[gq%qpp]];
     endfunction
 
     function bit pg_lossless(int pg);
-      return cfg_lossless_mask[pg / NUM_PRIO][pg % NUM_PRIO];
+      return cfg_lossless_mask[pg/NUM_PRIO][pg%NUM_PRIO];
     endfunction
 
     // ========================================================================
@@ -320,11 +321,11 @@ package rp_tm_model_pkg;
         qused[i]    = 0;
         dropmode[i] = 0;
         queues[i].delete();
-        drr_qdef_lo[i]  = 0;
-        drr_qdef_hi[i]  = 0;
-        drr_last_pkt[i] = null;
+        drr_qdef_lo[i]   = 0;
+        drr_qdef_hi[i]   = 0;
+        drr_last_pkt[i]  = null;
         drr_q_last_lo[i] = 0;
-        drr_bytes_q[i]  = 0;
+        drr_bytes_q[i]   = 0;
       end
       foreach (port_cur[p]) begin
         port_cur[p] = null;
@@ -333,7 +334,7 @@ package rp_tm_model_pkg;
         drr_bytes_port[p] = 0;
         port_deq_bytes[p] = 0;
         for (int g = 0; g < class_groups; g++) begin
-          drr_cur_q[p][g]   = -1;
+          drr_cur_q[p][g] = -1;
           drr_gdef_lo[p][g] = 0;
           drr_gdef_hi[p][g] = 0;
           drr_bytes_g[p][g] = 0;
@@ -380,7 +381,7 @@ package rp_tm_model_pkg;
     endfunction
 
     function bit possibly_paused(int gq, longint t_lo, longint t_hi);
-      int bit_index = (gq / qpp) * NUM_PRIO + cfg_prio_map[gq % qpp];
+      int bit_index = (gq / qpp) * NUM_PRIO + cfg_prio_map[gq%qpp];
       if (dropmode[gq]) return 0;
       return pause_last_high[bit_index] >= t_lo - pause_slack;
     endfunction
@@ -388,23 +389,25 @@ package rp_tm_model_pkg;
     // ========================================================================
     // Enqueue request
     // ========================================================================
-    function rp_packet on_enq(longint t, int len, int port, int prio, bit [31:0] dest, int queue_index);
+    function rp_packet on_enq(longint t, int len, int port, int prio, bit [31:0] dest,
+                              int queue_index);
       rp_packet pkt = new(next_id++);
       bit [31:0] valid_dest;
-      now          = t;
-      pkt.len      = len;
-      pkt.in_port  = port;
-      pkt.prio     = prio;
-      pkt.dest     = dest;
-      pkt.queue    = queue_index;
-      pkt.t_enq    = t;
-      pkt.ncells   = (len + CELL_BYTES - 1) / CELL_BYTES;
-      valid_dest   = dest & ((32'd1 << num_ports) - 1);
+      now = t;
+      pkt.len = len;
+      pkt.in_port = port;
+      pkt.prio = prio;
+      pkt.dest = dest;
+      pkt.queue = queue_index;
+      pkt.t_enq = t;
+      pkt.ncells = (len + CELL_BYTES - 1) / CELL_BYTES;
+      valid_dest = dest & ((32'd1 << num_ports) - 1);
       pkt.malformed = (len == 0) || (len > MAX_LEN) || (port >= num_ports) ||
                       (queue_index >= qpp) || (valid_dest == 0);
-      pkt.dest     = valid_dest;
+      pkt.dest = valid_dest;
       if (!pkt.malformed) begin
-        if ($countones(valid_dest) != 1) error($sformatf("multicast is not modelled: %s", pkt.show()));
+        if ($countones(valid_dest) != 1)
+          error($sformatf("multicast is not modelled: %s", pkt.show()));
         for (int p = 0; p < num_ports; p++) if (valid_dest[p]) pkt.dport = p;
         pkt.gq = pkt.dport * qpp + queue_index;
         pkt.pg = port * NUM_PRIO + prio;
@@ -437,9 +440,11 @@ package rp_tm_model_pkg;
     function int window_cells(bit egress, int index, longint t_from);
       int sum = 0;
       if (egress) begin
-        foreach (egr_rel[i]) if (egr_rel[i].t >= t_from && egr_rel[i].index == index) sum += egr_rel[i].cells;
+        foreach (egr_rel[i])
+        if (egr_rel[i].t >= t_from && egr_rel[i].index == index) sum += egr_rel[i].cells;
       end else begin
-        foreach (ing_rel[i]) if (ing_rel[i].t >= t_from && ing_rel[i].index == index) sum += ing_rel[i].cells;
+        foreach (ing_rel[i])
+        if (ing_rel[i].t >= t_from && ing_rel[i].index == index) sum += ing_rel[i].cells;
       end
       return sum;
     endfunction
@@ -452,7 +457,7 @@ package rp_tm_model_pkg;
     // Cells of the queue's first unstarted packets, which the block may have
     // picked already (two packet contexts per port)
     function int maybe_picked_cells(int gq);
-      int sum   = 0;
+      int sum = 0;
       int taken = 0;
       for (int i = 0; i < queues[gq].size(); i++) begin
         if (taken == 2) break;
@@ -468,12 +473,12 @@ package rp_tm_model_pkg;
       int pmin = cfg_prof_min[cfg_pg_prof[g]];
       int s_lo = over_min(used[g], pmin) - hdrm_hi[g];
       int s_hi = over_min(used[g], pmin) - hdrm_lo[g];
-      int xo   = cfg_prof_xoff[cfg_pg_prof[g]];
-      int xn   = cfg_prof_xon[cfg_pg_prof[g]];
-      bit may_set   = (s_hi >= xo) || (hdrm_hi[g] > 0);
-      bit must_set  = (s_lo >= xo) || (hdrm_lo[g] > 0);
-      bit may_clr   = (s_lo <= xn) && (hdrm_lo[g] == 0);
-      bit must_clr  = (s_hi <= xn) && (hdrm_hi[g] == 0);
+      int xo = cfg_prof_xoff[cfg_pg_prof[g]];
+      int xn = cfg_prof_xon[cfg_pg_prof[g]];
+      bit may_set = (s_hi >= xo) || (hdrm_hi[g] > 0);
+      bit must_set = (s_lo >= xo) || (hdrm_lo[g] > 0);
+      bit may_clr = (s_lo <= xn) && (hdrm_lo[g] == 0);
+      bit must_clr = (s_hi <= xn) && (hdrm_hi[g] == 0);
       if (!pg_lossless(g)) xoff[g] = XOFF_LOW;
       else if (must_set) xoff[g] = XOFF_HIGH;
       else if (must_clr) xoff[g] = XOFF_LOW;
@@ -488,22 +493,22 @@ package rp_tm_model_pkg;
     function void admission_bounds(rp_packet pkt, output bit must_admit, output bit may_admit,
                                    output int s_opt, output int s_pess, output bit hdrm_must,
                                    output bit hdrm_may);
-      int g       = pkt.pg;
-      int prof    = cfg_pg_prof[g];
-      int pmin    = cfg_prof_min[prof];
-      int n       = pkt.ncells;
-      int win_g   = window_cells(0, g, pkt.t_enq - REL_SLACK);
-      int u_opt   = used[g];
-      int u_pess  = used[g] + win_g;
-      int st_lo   = shared_lo();
-      int st_hi   = shared_hi() + over_min(u_pess, pmin) - over_min(u_opt, pmin);
-      int h_lo    = hdrm_lo[g];
-      int h_hi    = hdrm_hi[g] + win_g;
-      int qu_opt  = qused[pkt.gq] - maybe_picked_cells(pkt.gq);
+      int g = pkt.pg;
+      int prof = cfg_pg_prof[g];
+      int pmin = cfg_prof_min[prof];
+      int n = pkt.ncells;
+      int win_g = window_cells(0, g, pkt.t_enq - REL_SLACK);
+      int u_opt = used[g];
+      int u_pess = used[g] + win_g;
+      int st_lo = shared_lo();
+      int st_hi = shared_hi() + over_min(u_pess, pmin) - over_min(u_opt, pmin);
+      int h_lo = hdrm_lo[g];
+      int h_hi = hdrm_hi[g] + win_g;
+      int qu_opt = qused[pkt.gq] - maybe_picked_cells(pkt.gq);
       int qu_pess = qused[pkt.gq] + window_cells(1, pkt.gq, pkt.t_enq - REL_SLACK);
       bit lossless_g = pg_lossless(g);
       bit lossless_q = q_lossless(pkt.gq);
-      bit xlow_sure  = (xoff[g] == XOFF_LOW) && (win_g == 0);
+      bit xlow_sure = (xoff[g] == XOFF_LOW) && (win_g == 0);
       bit xhigh_sure = (xoff[g] == XOFF_HIGH);
       longint free_lo, free_hi;
       bit shared_must, shared_may, ingress_must, ingress_may, dest_must, dest_may;
@@ -516,13 +521,13 @@ package rp_tm_model_pkg;
       free_hi = cfg_shared_size - st_lo;
       if (free_lo < 0) free_lo = 0;
 
-      shared_must  = (st_hi + s_pess <= cfg_shared_size) && (!lossless_g || xlow_sure);
-      shared_may   = (st_lo + s_opt <= cfg_shared_size) && (!lossless_g || !xhigh_sure);
-      hdrm_must    = lossless_g && !shared_may && (h_hi + s_pess <= cfg_prof_hdrm[prof]);
-      hdrm_may     = lossless_g && (h_lo + s_opt <= cfg_prof_hdrm[prof]);
+      shared_must = (st_hi + s_pess <= cfg_shared_size) && (!lossless_g || xlow_sure);
+      shared_may = (st_lo + s_opt <= cfg_shared_size) && (!lossless_g || !xhigh_sure);
+      hdrm_must = lossless_g && !shared_may && (h_hi + s_pess <= cfg_prof_hdrm[prof]);
+      hdrm_may = lossless_g && (h_lo + s_opt <= cfg_prof_hdrm[prof]);
       ingress_must = (s_pess == 0) || shared_must ||
                      (lossless_g && h_hi + s_pess <= cfg_prof_hdrm[prof]);
-      ingress_may  = (s_opt == 0) || shared_may || hdrm_may;
+      ingress_may = (s_opt == 0) || shared_may || hdrm_may;
 
       dest_must = !dropmode[pkt.gq] &&
                   (lossless_q || s_pess == 0 ||
@@ -532,7 +537,7 @@ package rp_tm_model_pkg;
                    ((longint'(qu_opt + n) << 4) <= (free_hi << a)));
 
       must_admit = ingress_must && dest_must;
-      may_admit  = ingress_may && dest_may;
+      may_admit = ingress_may && dest_may;
 
       if (qu_opt + n > cfg_q_mark[pkt.gq]) pkt.mark_exp = 1;
       else if (qu_pess + n <= cfg_q_mark[pkt.gq]) pkt.mark_exp = 0;
@@ -570,7 +575,8 @@ package rp_tm_model_pkg;
         granting = null;
         return;
       end
-      if (first != (grant_index == 0)) error($sformatf("%s beat %0d first=%0b", pkt.show(), grant_index, first));
+      if (first != (grant_index == 0))
+        error($sformatf("%s beat %0d first=%0b", pkt.show(), grant_index, first));
       if (last != (grant_index == pkt.ncells - 1))
         error($sformatf("%s beat %0d of %0d last=%0b", pkt.show(), grant_index, pkt.ncells, last));
 
@@ -578,8 +584,12 @@ package rp_tm_model_pkg;
       if (ptr < 0 || ptr >= num_cells) error($sformatf("grant pointer %0d out of range", ptr));
       else begin
         if (ptr_ref[ptr])
-          error($sformatf("pointer %0d granted to %s while still referenced by pkt#%0d",
-                          ptr, pkt.show(), ptr_pkt[ptr]));
+          error($sformatf(
+                "pointer %0d granted to %s while still referenced by pkt#%0d",
+                ptr,
+                pkt.show(),
+                ptr_pkt[ptr]
+                ));
         if (ptr_free_t[ptr] >= t)
           error($sformatf("pointer %0d granted in the cycle it was freed", ptr));
         ptr_ref[ptr]     = 1;
@@ -614,11 +624,19 @@ package rp_tm_model_pkg;
       admission_bounds(pkt, must_admit, may_admit, s_opt, s_pess, hdrm_must, hdrm_may);
       if (cfg_known) begin
         if (drop && must_admit)
-          error($sformatf("%s dropped but admissible (used=%0d qused=%0d)", pkt.show(),
-                          used[pkt.pg], qused[pkt.gq]));
+          error($sformatf(
+                "%s dropped but admissible (used=%0d qused=%0d)",
+                pkt.show(),
+                used[pkt.pg],
+                qused[pkt.gq]
+                ));
         if (!drop && !may_admit)
-          error($sformatf("%s admitted but must be dropped (used=%0d qused=%0d)", pkt.show(),
-                          used[pkt.pg], qused[pkt.gq]));
+          error($sformatf(
+                "%s admitted but must be dropped (used=%0d qused=%0d)",
+                pkt.show(),
+                used[pkt.pg],
+                qused[pkt.gq]
+                ));
         if (must_admit != may_admit) n_in_between++;
       end
 
@@ -648,7 +666,7 @@ package rp_tm_model_pkg;
     // ========================================================================
     function void on_deq(longint t, int ptr, int port, int queue_index, bit first, bit last,
                          int bytes, bit mark);
-      rp_packet  pkt;
+      rp_packet pkt;
       rp_release rel;
       int gq;
       int index;
@@ -674,8 +692,12 @@ package rp_tm_model_pkg;
           return;
         end
         if (queues[gq].size() == 0) begin
-          error($sformatf("port %0d queue %0d sends a packet start at cell %0d but the model queue is empty",
-                          port, queue_index, ptr));
+          error($sformatf(
+                "port %0d queue %0d sends a packet start at cell %0d but the model queue is empty",
+                port,
+                queue_index,
+                ptr
+                ));
           return;
         end
         pkt = queues[gq].pop_front();
@@ -689,20 +711,27 @@ package rp_tm_model_pkg;
           error($sformatf("%s mark %0b, expected %0d", pkt.show(), mark, pkt.mark_exp));
         if (mark) n_marks++;
       end else if (first) begin
-        error($sformatf("port %0d first cell while %s has %0d of %0d cells out", port, pkt.show(),
-                        pkt.cells_out, pkt.ncells));
+        error($sformatf(
+              "port %0d first cell while %s has %0d of %0d cells out",
+              port,
+              pkt.show(),
+              pkt.cells_out,
+              pkt.ncells
+              ));
       end
 
       index = pkt.cells_out;
       if (pkt.gq != gq)
         error($sformatf("port %0d queue %0d cell interleaves %s", port, queue_index, pkt.show()));
       if (index < pkt.cells.size() && pkt.cells[index] != ptr)
-        error($sformatf("%s cell %0d is %0d, expected %0d", pkt.show(), index, ptr, pkt.cells[index]));
+        error($sformatf("%s cell %0d is %0d, expected %0d", pkt.show(), index, ptr, pkt.cells[index]
+              ));
       if (last != (index == pkt.ncells - 1))
         error($sformatf("%s cell %0d of %0d last=%0b", pkt.show(), index, pkt.ncells, last));
       exp_bytes = (index == pkt.ncells - 1) ? pkt.len - CELL_BYTES * (pkt.ncells - 1) : CELL_BYTES;
       if (bytes != exp_bytes)
-        error($sformatf("%s cell %0d bytes %0d, expected %0d", pkt.show(), index, bytes, exp_bytes));
+        error($sformatf("%s cell %0d bytes %0d, expected %0d", pkt.show(), index, bytes, exp_bytes
+              ));
       port_deq_bytes[port] += bytes;
 
       // Unicast cell released at its handshake
@@ -775,12 +804,12 @@ package rp_tm_model_pkg;
     // Quanta programmed by a test
     function void set_quanta(int port, int queue_quanta[], int group_quanta[]);
       for (int q = 0; q < qpp; q++) begin
-        cfg_q_quantum[port * qpp + q]   = queue_quanta[q];
-        q_quantum_known[port * qpp + q] = 1;
+        cfg_q_quantum[port*qpp+q]   = queue_quanta[q];
+        q_quantum_known[port*qpp+q] = 1;
       end
       for (int g = 0; g < class_groups; g++) begin
-        cfg_g_quantum[port * class_groups + g]   = group_quanta[g];
-        g_quantum_known[port * class_groups + g] = 1;
+        cfg_g_quantum[port*class_groups+g]   = group_quanta[g];
+        g_quantum_known[port*class_groups+g] = 1;
       end
     endfunction
 
@@ -803,19 +832,33 @@ package rp_tm_model_pkg;
     endfunction
 
     function void check_pick(rp_packet pkt);
-      int     port  = pkt.dport;
-      int     q     = pkt.queue;
-      int     base  = port * qpp;
-      int     g     = group_of(q);
+      int     port = pkt.dport;
+      int     q = pkt.queue;
+      int     base = port * qpp;
+      int     g = group_of(q);
       int     cg;
       int     cq;
-      longint lo    = pick_window_lo(port);
-      longint hi    = pkt.t_first_deq;
+      longint lo = pick_window_lo(port);
+      longint hi = pkt.t_first_deq;
 
       if (port == trace_port)
-        $display("[%0d] trace: port %0d picks q%0d %s appended %0d, window %0d..%0d, gdef %0d..%0d, qdef %0d..%0d",
-                 now, port, q, pkt.show(), pkt.t_last_grant, lo, hi, drr_gdef_lo[port][g],
-                 drr_gdef_hi[port][g], drr_qdef_lo[pkt.gq], drr_qdef_hi[pkt.gq]);
+        $display(
+            {
+              "[%0d] trace: port %0d picks q%0d %s appended %0d, window %0d..%0d, ",
+              "gdef %0d..%0d, qdef %0d..%0d"
+            },
+            now,
+            port,
+            q,
+            pkt.show(),
+            pkt.t_last_grant,
+            lo,
+            hi,
+            drr_gdef_lo[port][g],
+            drr_gdef_hi[port][g],
+            drr_qdef_lo[pkt.gq],
+            drr_qdef_hi[pkt.gq]
+        );
       port_hist[port].push_back(pkt);
       if (port_hist[port].size() > 4) void'(port_hist[port].pop_front());
 
@@ -825,8 +868,7 @@ package rp_tm_model_pkg;
       end
 
       // Strict priority of network control
-      if (q != nc_queue && port_hist[port].size() >= 3 &&
-          surely_eligible(base + nc_queue, lo, hi))
+      if (q != nc_queue && port_hist[port].size() >= 3 && surely_eligible(base + nc_queue, lo, hi))
         error($sformatf("port %0d picked queue %0d while network control was backlogged", port, q));
 
       if (q == nc_queue) begin
@@ -837,22 +879,29 @@ package rp_tm_model_pkg;
       // Group level
       cg = drr_cur_g[port];
       if (cg != g) begin
-        if (cg >= 0 && drr_gdef_lo[port][cg] > 0 && group_surely_eligible(port, cg, lo, hi) &&
-            !group_possibly_emptied(port, cg, null))
-          error($sformatf("port %0d left group %0d with deficit %0d while it was eligible",
-                          port, cg, drr_gdef_lo[port][cg]));
+        if (cg >= 0 && drr_gdef_lo[port][cg] > 0 && group_surely_eligible(
+                port, cg, lo, hi
+            ) && !group_possibly_emptied(
+                port, cg, null
+            ))
+          error($sformatf(
+                "port %0d left group %0d with deficit %0d while it was eligible",
+                port,
+                cg,
+                drr_gdef_lo[port][cg]
+                ));
         if (cg >= 0) check_group_skips(port, cg, g, lo, hi);
         if (group_possibly_emptied(port, g, pkt)) begin
           if (drr_gdef_lo[port][g] > 0) drr_gdef_lo[port][g] = 0;
         end
-        replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port * class_groups + g],
-                  cfg_g_quantum[port * class_groups + g]);
+        replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port*class_groups+g],
+                  cfg_g_quantum[port*class_groups+g]);
         drr_cur_g[port] = g;
       end else if (drr_gdef_lo[port][g] <= 0) begin
         // The group may have run out, in which case the pointer wrapped
         if (drr_gdef_hi[port][g] <= 0) check_group_skips(port, g, g, lo, hi);
-        replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port * class_groups + g],
-                  cfg_g_quantum[port * class_groups + g]);
+        replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port*class_groups+g],
+                  cfg_g_quantum[port*class_groups+g]);
       end
       drr_gdef_lo[port][g] -= pkt.len;
       drr_gdef_hi[port][g] -= pkt.len;
@@ -861,31 +910,43 @@ package rp_tm_model_pkg;
       // Queue level
       cq = drr_cur_q[port][g];
       if (cq != q) begin
-        if (cq >= 0 && drr_qdef_lo[base + cq] > 0 && surely_eligible(base + cq, lo, hi) &&
-            !possibly_emptied(base + cq, drr_q_last_lo[base + cq], null))
-          error($sformatf("port %0d left queue %0d with deficit %0d while it was eligible (head %s appended %0d, previous ended %0d)",
-                          port, cq, drr_qdef_lo[base + cq], queues[base + cq][0].show(),
-                          queues[base + cq][0].t_last_grant, drr_last_pkt[base + cq].t_last_deq));
+        if (cq >= 0 && drr_qdef_lo[base+cq] > 0 && surely_eligible(
+                base + cq, lo, hi
+            ) && !possibly_emptied(
+                base + cq, drr_q_last_lo[base+cq], null
+            ))
+          error($sformatf(
+                {
+                  "port %0d left queue %0d with deficit %0d while it was eligible ",
+                  "(head %s appended %0d, previous ended %0d)"
+                },
+                port,
+                cq,
+                drr_qdef_lo[base+cq],
+                queues[base+cq][0].show(),
+                queues[base+cq][0].t_last_grant,
+                drr_last_pkt[base+cq].t_last_deq
+                ));
         if (cq >= 0) check_queue_skips(port, g, cq, q, lo, hi);
         possibly_cleared(base + q, pkt);
-        replenish(drr_qdef_lo[base + q], drr_qdef_hi[base + q], q_quantum_known[base + q],
-                  cfg_q_quantum[base + q]);
+        replenish(drr_qdef_lo[base+q], drr_qdef_hi[base+q], q_quantum_known[base+q],
+                  cfg_q_quantum[base+q]);
         drr_cur_q[port][g] = q;
-      end else if (drr_qdef_lo[base + q] <= 0) begin
-        if (drr_qdef_hi[base + q] <= 0) check_queue_skips(port, g, q, q, lo, hi);
+      end else if (drr_qdef_lo[base+q] <= 0) begin
+        if (drr_qdef_hi[base+q] <= 0) check_queue_skips(port, g, q, q, lo, hi);
         possibly_cleared(base + q, pkt);
-        replenish(drr_qdef_lo[base + q], drr_qdef_hi[base + q], q_quantum_known[base + q],
-                  cfg_q_quantum[base + q]);
+        replenish(drr_qdef_lo[base+q], drr_qdef_hi[base+q], q_quantum_known[base+q],
+                  cfg_q_quantum[base+q]);
       end
-      drr_qdef_lo[base + q] -= pkt.len;
-      drr_qdef_hi[base + q] -= pkt.len;
-      drr_last_pkt[pkt.gq] = pkt;
+      drr_qdef_lo[base+q] -= pkt.len;
+      drr_qdef_hi[base+q] -= pkt.len;
+      drr_last_pkt[pkt.gq]  = pkt;
       drr_q_last_lo[pkt.gq] = lo;
 
       // Weighted shares
-      drr_bytes_port[port]   += pkt.len;
-      drr_bytes_g[port][g]   += pkt.len;
-      drr_bytes_q[pkt.gq]    += pkt.len;
+      drr_bytes_port[port] += pkt.len;
+      drr_bytes_g[port][g] += pkt.len;
+      drr_bytes_q[pkt.gq] += pkt.len;
       if (fair_enable) check_share(port);
     endfunction
 
@@ -907,8 +968,8 @@ package rp_tm_model_pkg;
 
     function bit group_possibly_emptied(int port, int g, rp_packet picked);
       for (int q = g * qpg; q < (g + 1) * qpg; q++)
-        if (q != nc_queue && !possibly_emptied(port * qpp + q, drr_g_last_lo[port][g], picked))
-          return 0;
+      if (q != nc_queue && !possibly_emptied(port * qpp + q, drr_g_last_lo[port][g], picked))
+        return 0;
       return 1;
     endfunction
 
@@ -920,18 +981,21 @@ package rp_tm_model_pkg;
     function bit queue_would_pick(int port, int r, longint lo, longint hi);
       int gq = port * qpp + r;
       if (r == nc_queue) return 0;
-      return surely_eligible(gq, lo, hi) && drr_qdef_lo[gq] + quantum_lo(q_quantum_known[gq], cfg_q_quantum[gq]) > 0;
+      return surely_eligible(
+          gq, lo, hi
+      ) && drr_qdef_lo[gq] + quantum_lo(
+          q_quantum_known[gq], cfg_q_quantum[gq]
+      ) > 0;
     endfunction
 
     function bit group_would_pick(int port, int r, longint lo, longint hi);
-      return group_surely_eligible(port, r, lo, hi) &&
-             drr_gdef_lo[port][r] +
-             quantum_lo(g_quantum_known[port * class_groups + r], cfg_g_quantum[port * class_groups + r]) > 0;
+      return group_surely_eligible(port, r, lo, hi) && drr_gdef_lo[port][r] +
+          quantum_lo(g_quantum_known[port*class_groups+r], cfg_g_quantum[port*class_groups+r]) > 0;
     endfunction
 
     function void check_queue_skips(int port, int g, int from_q, int to_q, longint lo, longint hi);
       int first = g * qpg;
-      int passed [2];
+      int passed[2];
       for (int dir = 0; dir < 2; dir++) begin
         int r = from_q - first;
         passed[dir] = -1;
@@ -942,12 +1006,20 @@ package rp_tm_model_pkg;
         end
       end
       if (passed[0] >= 0 && passed[1] >= 0)
-        error($sformatf("port %0d passed queue %0d on the way from %0d to %0d while it was eligible (%s)",
-                        port, passed[0], from_q, to_q, queue_state(port * qpp + passed[0])));
+        error($sformatf(
+              "port %0d passed queue %0d on the way from %0d to %0d while it was eligible (%s)",
+              port,
+              passed[0],
+              from_q,
+              to_q,
+              queue_state(
+                  port * qpp + passed[0]
+              )
+              ));
     endfunction
 
     function void check_group_skips(int port, int from_g, int to_g, longint lo, longint hi);
-      int passed [2];
+      int passed[2];
       for (int dir = 0; dir < 2; dir++) begin
         int r = from_g;
         passed[dir] = -1;
@@ -958,29 +1030,45 @@ package rp_tm_model_pkg;
         end
       end
       if (passed[0] >= 0 && passed[1] >= 0)
-        error($sformatf("port %0d passed group %0d on the way from %0d to %0d while it was eligible (%s)",
-                        port, passed[0], from_g, to_g, group_state(port, passed[0])));
+        error($sformatf(
+              "port %0d passed group %0d on the way from %0d to %0d while it was eligible (%s)",
+              port,
+              passed[0],
+              from_g,
+              to_g,
+              group_state(
+                  port, passed[0]
+              )
+              ));
     endfunction
 
     function string queue_state(int gq);
       string text = $sformatf("q%0d deficit %0d..%0d", gq % qpp, drr_qdef_lo[gq], drr_qdef_hi[gq]);
       if (queues[gq].size() > 0)
-        text = {text, $sformatf(", head pkt#%0d appended %0d", queues[gq][0].id, queues[gq][0].t_last_grant)};
+        text = {
+          text,
+          $sformatf(", head pkt#%0d appended %0d", queues[gq][0].id, queues[gq][0].t_last_grant)
+        };
       if (drr_last_pkt[gq] != null)
-        text = {text, $sformatf(", previous pkt#%0d ended %0d", drr_last_pkt[gq].id, drr_last_pkt[gq].t_last_deq)};
+        text = {
+          text,
+          $sformatf(
+              ", previous pkt#%0d ended %0d", drr_last_pkt[gq].id, drr_last_pkt[gq].t_last_deq
+          )
+        };
       return text;
     endfunction
 
     function string group_state(int port, int g);
       string text = $sformatf("deficit %0d..%0d", drr_gdef_lo[port][g], drr_gdef_hi[port][g]);
       for (int q = g * qpg; q < (g + 1) * qpg; q++)
-        if (q != nc_queue) text = {text, "; ", queue_state(port * qpp + q)};
+      if (q != nc_queue) text = {text, "; ", queue_state(port * qpp + q)};
       return text;
     endfunction
 
     function bit group_surely_eligible(int port, int g, longint lo, longint hi);
       for (int q = g * qpg; q < (g + 1) * qpg; q++)
-        if (q != nc_queue && surely_eligible(port * qpp + q, lo, hi)) return 1;
+      if (q != nc_queue && surely_eligible(port * qpp + q, lo, hi)) return 1;
       return 0;
     endfunction
 
@@ -988,23 +1076,23 @@ package rp_tm_model_pkg;
       longint qsum_g;
       longint gsum = 0;
       longint excess;
-      for (int g = 0; g < class_groups; g++) gsum += cfg_g_quantum[port * class_groups + g];
+      for (int g = 0; g < class_groups; g++) gsum += cfg_g_quantum[port*class_groups+g];
       for (int g = 0; g < class_groups; g++) begin
-        longint share = drr_bytes_port[port] * cfg_g_quantum[port * class_groups + g] / gsum;
+        longint share = drr_bytes_port[port] * cfg_g_quantum[port*class_groups+g] / gsum;
         excess = drr_bytes_g[port][g] - share;
         if (excess < 0) excess = -excess;
-        excess -= cfg_g_quantum[port * class_groups + g] + MAX_LEN;
+        excess -= cfg_g_quantum[port*class_groups+g] + MAX_LEN;
         if (excess > fair_worst) fair_worst = excess;
         qsum_g = 0;
         for (int q = g * qpg; q < (g + 1) * qpg; q++)
-          if (q != nc_queue) qsum_g += cfg_q_quantum[port * qpp + q];
+        if (q != nc_queue) qsum_g += cfg_q_quantum[port*qpp+q];
         for (int q = g * qpg; q < (g + 1) * qpg; q++) begin
           longint qshare;
           if (q == nc_queue || qsum_g == 0) continue;
-          qshare = drr_bytes_g[port][g] * cfg_q_quantum[port * qpp + q] / qsum_g;
-          excess = drr_bytes_q[port * qpp + q] - qshare;
+          qshare = drr_bytes_g[port][g] * cfg_q_quantum[port*qpp+q] / qsum_g;
+          excess = drr_bytes_q[port*qpp+q] - qshare;
           if (excess < 0) excess = -excess;
-          excess -= cfg_q_quantum[port * qpp + q] + MAX_LEN;
+          excess -= cfg_q_quantum[port*qpp+q] + MAX_LEN;
           if (excess > fair_worst) fair_worst = excess;
         end
       end
@@ -1031,16 +1119,20 @@ package rp_tm_model_pkg;
 
     function void final_checks(bit expect_empty);
       if (expect_empty) begin
-        if (backlog() != 0) error($sformatf("%0d packets still in the model at the end", backlog()));
+        if (backlog() != 0)
+          error($sformatf("%0d packets still in the model at the end", backlog()));
         if (in_use != 0) error($sformatf("%0d cells still referenced at the end", in_use));
-        foreach (used[g]) if (used[g] != 0) error($sformatf("ingress group %0d holds %0d cells", g, used[g]));
-        foreach (qused[i]) if (qused[i] != 0) error($sformatf("queue %0d holds %0d cells", i, qused[i]));
+        foreach (used[g])
+        if (used[g] != 0) error($sformatf("ingress group %0d holds %0d cells", g, used[g]));
+        foreach (qused[i])
+        if (qused[i] != 0) error($sformatf("queue %0d holds %0d cells", i, qused[i]));
       end
     endfunction
 
     function void print_stats(string name);
-      $display("%s: requests %0d, malformed %0d, admitted %0d, drops %0d (lossless %0d), in-between %0d",
-               name, n_enq, n_malformed, n_admitted, n_drops, n_lossless_drops, n_in_between);
+      $display(
+          "%s: requests %0d, malformed %0d, admitted %0d, drops %0d (lossless %0d), in-between %0d",
+          name, n_enq, n_malformed, n_admitted, n_drops, n_lossless_drops, n_in_between);
       $display("%s: grant beats %0d, deq cells %0d, deq packets %0d, marks %0d, peak cells %0d",
                name, n_grant_beats, n_deq_cells, n_deq_pkts, n_marks, in_use_max);
     endfunction
