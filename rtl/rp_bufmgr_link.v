@@ -182,21 +182,24 @@ module rp_bufmgr_link #(
   wire [WB_DEPTH-1:0] ltw_slot = (|ltw_match) ? ltw_match : high_free;
 
   // ==========================================================================
-  // Bank access
+  // Write buffer slots
   // ==========================================================================
   wire [BANKS-1:0] rd_busy;
+  wire [WB_DEPTH-1:0] drain_first;
   wire [WB_DEPTH-1:0] drain;
+  wire [BANKS-1:0] slot_bank_hot[0:WB_DEPTH-1];
   wire [LINK_W-1:0] bank_rdata[0:BANKS-1];
 
   genvar b, s;
   generate
     for (s = 0; s < WB_DEPTH; s = s + 1) begin : g_slot
-      assign wb_bank[s]   = wb_cell_reg[s][BANK_W-1:0];
-      assign lw_match[s]  = wb_valid_reg[s] & (wb_cell_reg[s] == lw_cell);
-      assign ltw_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_ltw_cell);
-      assign lrd_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_lrd_cell);
-      assign lpf_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_lpf_cell);
-      assign wlk_match[s] = wb_valid_reg[s] & (wb_cell_reg[s] == s_wlk_cell);
+      assign wb_bank[s]       = wb_cell_reg[s][BANK_W-1:0];
+      assign slot_bank_hot[s] = {{(BANKS - 1) {1'b0}}, 1'b1} << wb_bank[s];
+      assign lw_match[s]      = wb_valid_reg[s] & (wb_cell_reg[s] == lw_cell);
+      assign ltw_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_ltw_cell);
+      assign lrd_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_lrd_cell);
+      assign lpf_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_lpf_cell);
+      assign wlk_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_wlk_cell);
 
       // Only the oldest slot of a bank drains, one per bank per cycle.
       wire older_same_bank;
@@ -211,7 +214,8 @@ module rp_bufmgr_link #(
         assign older_same_bank = |older;
       end
 
-      assign drain[s] = wb_valid_reg[s] & ~older_same_bank & ~rd_busy[wb_bank[s]];
+      assign drain_first[s] = wb_valid_reg[s] & ~older_same_bank;
+      assign drain[s]       = drain_first[s] & ~(|(slot_bank_hot[s] & rd_busy));
 
       wire set_lw = lw_take & lw_slot[s];
       wire set_ltw = ltw_take & ltw_slot[s];
@@ -228,40 +232,57 @@ module rp_bufmgr_link #(
         end
     end
 
+    // ========================================================================
+    // Bank access
+    // ========================================================================
+    // Each bank takes its write from the buffer registers alone, to keep the
+    // read requests only a bank decode and a short priority from the macro
+    // pins. Per bank the order is the urgent walker, a forced write, lrd,
+    // lpf, the walker, then a plain drain.
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = b;
 
-      wire lrd_here = lrd_go & (lrd_bank == BANK);
-      wire lpf_here = lpf_go & (lpf_bank == BANK);
-      wire wlk_here = wlk_go & (wlk_bank == BANK);
-      assign rd_busy[b] = lrd_here | lpf_here | wlk_here;
+      wire lrd_want = s_lrd_valid & (lrd_bank == BANK);
+      wire lpf_want = s_lpf_valid & (lpf_bank == BANK);
+      wire wlk_want = s_wlk_valid & (wlk_bank == BANK);
+      wire force_here = force_on & (force_bank == BANK);
+      wire urgent_here = wlk_urgent & (wlk_bank == BANK);
 
-      wire [WB_DEPTH-1:0] drain_here;
+      wire lrd_win = lrd_want & ~force_here & ~urgent_here;
+      wire lpf_win = lpf_want & ~force_here & ~urgent_here & ~lrd_want;
+      wire wlk_win = wlk_want & (wlk_urgent | ~(force_here | lrd_want | lpf_want));
+      assign rd_busy[b] = lrd_win | lpf_win | wlk_win;
+
+      // Oldest buffered write of this bank
+      wire [WB_DEPTH-1:0] wr_slot;
       genvar d;
       for (d = 0; d < WB_DEPTH; d = d + 1) begin : g_drain
-        assign drain_here[d] = drain[d] & (wb_bank[d] == BANK);
+        assign wr_slot[d] = drain_first[d] & slot_bank_hot[d][b];
       end
 
-      wire [INDEX_W-1:0] rd_index = lrd_here ? s_lrd_cell[CELL_W-1:BANK_W] :
-                                    lpf_here ? s_lpf_cell[CELL_W-1:BANK_W] :
-                                    s_wlk_cell[CELL_W-1:BANK_W];
-      wire [INDEX_W-1:0] wr_index = drain_here[0] ? wb_cell_reg[0][CELL_W-1:BANK_W] :
-                                    drain_here[1] ? wb_cell_reg[1][CELL_W-1:BANK_W] :
-                                    drain_here[2] ? wb_cell_reg[2][CELL_W-1:BANK_W] :
-                                    wb_cell_reg[3][CELL_W-1:BANK_W];
-      wire [ LINK_W-1:0] wr_data = drain_here[0] ? wb_data_reg[0] :
-                                   drain_here[1] ? wb_data_reg[1] :
-                                   drain_here[2] ? wb_data_reg[2] : wb_data_reg[3];
-      wire wr_here = |drain_here;
+      wire wr_want = |wr_slot;
+      wire [INDEX_W-1:0] wr_index = ({INDEX_W{wr_slot[0]}} & wb_cell_reg[0][CELL_W-1:BANK_W])
+                                  | ({INDEX_W{wr_slot[1]}} & wb_cell_reg[1][CELL_W-1:BANK_W])
+                                  | ({INDEX_W{wr_slot[2]}} & wb_cell_reg[2][CELL_W-1:BANK_W])
+                                  | ({INDEX_W{wr_slot[3]}} & wb_cell_reg[3][CELL_W-1:BANK_W]);
+      wire [ LINK_W-1:0] wr_data = ({LINK_W{wr_slot[0]}} & wb_data_reg[0])
+                                 | ({LINK_W{wr_slot[1]}} & wb_data_reg[1])
+                                 | ({LINK_W{wr_slot[2]}} & wb_data_reg[2])
+                                 | ({LINK_W{wr_slot[3]}} & wb_data_reg[3]);
+
+      wire [INDEX_W-1:0] addr = ({INDEX_W{lrd_win}} & s_lrd_cell[CELL_W-1:BANK_W])
+                              | ({INDEX_W{lpf_win}} & s_lpf_cell[CELL_W-1:BANK_W])
+                              | ({INDEX_W{wlk_win}} & s_wlk_cell[CELL_W-1:BANK_W])
+                              | ({INDEX_W{~rd_busy[b]}} & wr_index);
 
       rp_ram_sp #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(LINK_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (rd_busy[b] | wr_here),
-          .we   (wr_here),
-          .addr (rd_busy[b] ? rd_index : wr_index),
+          .ce   (rd_busy[b] | wr_want),
+          .we   (~rd_busy[b] & wr_want),
+          .addr (addr),
           .wdata(wr_data),
           .rdata(bank_rdata[b])
       );

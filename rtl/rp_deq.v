@@ -315,25 +315,35 @@ module rp_deq #(
 
   assign rd_load = rd_win & {NUM_CTX{rd_load_fire}};
 
-  // winner fields
-  reg                  win_copy;
-  reg                  win_succ;
-  reg     [CELL_W-1:0] win_addr;
-  reg     [  GQ_W-1:0] win_queue;
+  // Winner fields
+  // Each bit is one wide OR over the contexts, which synthesis builds as a
+  // balanced tree. A running OR in a loop stays a chain of NUM_CTX gates.
+  wire [NUM_CTX-1:0] addr_column                    [0:CELL_W-1];
+  wire [NUM_CTX-1:0] queue_column                   [  0:GQ_W-1];
+  wire [ CELL_W-1:0] win_addr;
+  wire [   GQ_W-1:0] win_queue;
+  wire               win_copy = |(rd_win & rd_copy);
+  wire               win_succ = |(rd_win & rd_succ);
 
-  integer              k;
-  always @(*) begin
-    win_copy  = 1'b0;
-    win_succ  = 1'b0;
-    win_addr  = {CELL_W{1'b0}};
-    win_queue = {GQ_W{1'b0}};
-    for (k = 0; k < NUM_CTX; k = k + 1) begin
-      win_copy  = win_copy | (rd_win[k] & rd_copy[k]);
-      win_succ  = win_succ | (rd_win[k] & rd_succ[k]);
-      win_addr  = win_addr | ({CELL_W{rd_win[k]}} & rd_addr[k*CELL_W+:CELL_W]);
-      win_queue = win_queue | ({GQ_W{rd_win[k]}} & rd_queue[k*GQ_W+:GQ_W]);
+  genvar c, j;
+  generate
+    for (c = 0; c < NUM_CTX; c = c + 1) begin : g_column
+      for (j = 0; j < CELL_W; j = j + 1) begin : g_addr
+        assign addr_column[j][c] = rd_addr[c*CELL_W+j];
+      end
+      for (j = 0; j < GQ_W; j = j + 1) begin : g_queue
+        assign queue_column[j][c] = rd_queue[c*GQ_W+j];
+      end
     end
-  end
+
+    for (j = 0; j < CELL_W; j = j + 1) begin : g_win_addr
+      assign win_addr[j] = |(rd_win & addr_column[j]);
+    end
+
+    for (j = 0; j < GQ_W; j = j + 1) begin : g_win_queue
+      assign win_queue[j] = |(rd_win & queue_column[j]);
+    end
+  endgenerate
 
   // ==========================================================================
   // Read request
@@ -528,6 +538,7 @@ module rp_deq #(
     else if (send_last_en) send_last_reg <= pick;
 
   reg [CAND_W-1:0] pick_word;
+  integer k;
 
   always @(*) begin
     pick_word = {CAND_W{1'b0}};
