@@ -140,8 +140,8 @@ released when its entry leaves the queue, at the pick or in a flush.
 
 Decisions are pipelined, and a decision in flight is visible to the next
 request, so the result equals processing in request order. A release is
-applied in the cycle it arrives, and a decision sees every release that
-arrived before its decision cycle. When a release and a charge meet on one
+registered as it arrives and applied in the next cycle, and a decision sees
+every release that arrived before the cycle in which the decision is made. When a release and a charge meet on one
 group in one cycle, the release is taken from the stored counts first and the
 charge is placed after it.
 

@@ -108,6 +108,7 @@ module rp_admit #(
   localparam [COPY_CNT_W-1:0] COPY_TOTAL = COPY_TOTAL_I[COPY_CNT_W-1:0];
 
   integer i;
+  integer g;
   genvar gp, gq, gv;
 
   // ==========================================================================
@@ -138,6 +139,13 @@ module rp_admit #(
   // ==========================================================================
   // Request capture
   // ==========================================================================
+  reg                      enq_valid_reg;
+  reg [         LEN_W-1:0] enq_length_reg;
+  reg [        PORT_W-1:0] enq_port_reg;
+  reg [        PRIO_W-1:0] enq_prio_reg;
+  reg [     NUM_PORTS-1:0] enq_dest_reg;
+  reg [`RP_QUEUE_IN_W-1:0] enq_queue_reg;
+
   reg                      req_valid_reg;
   reg [         LEN_W-1:0] req_length_reg;
   reg [        PORT_W-1:0] req_port_reg;
@@ -146,16 +154,112 @@ module rp_admit #(
   reg [`RP_QUEUE_IN_W-1:0] req_queue_reg;
 
   always @(posedge clk)
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else if (advance) req_valid_reg <= s_enq_valid;
+    if (!rst_n) enq_valid_reg <= 1'b0;
+    else if (advance) enq_valid_reg <= s_enq_valid;
 
   always @(posedge clk)
     if (advance & s_enq_valid) begin
-      req_length_reg <= s_enq_length;
-      req_port_reg   <= s_enq_port;
-      req_prio_reg   <= s_enq_prio;
-      req_dest_reg   <= s_enq_dest[NUM_PORTS-1:0];
-      req_queue_reg  <= s_enq_queue;
+      enq_length_reg <= s_enq_length;
+      enq_port_reg   <= s_enq_port;
+      enq_prio_reg   <= s_enq_prio;
+      enq_dest_reg   <= s_enq_dest[NUM_PORTS-1:0];
+      enq_queue_reg  <= s_enq_queue;
+    end
+
+  // Request delay
+  // Releases reach the counters one cycle after they arrive, so requests take
+  // one extra stage here to meet them in the same order as at the ports.
+  always @(posedge clk)
+    if (!rst_n) req_valid_reg <= 1'b0;
+    else if (advance) req_valid_reg <= enq_valid_reg;
+
+  always @(posedge clk)
+    if (advance & enq_valid_reg) begin
+      req_length_reg <= enq_length_reg;
+      req_port_reg   <= enq_port_reg;
+      req_prio_reg   <= enq_prio_reg;
+      req_dest_reg   <= enq_dest_reg;
+      req_queue_reg  <= enq_queue_reg;
+    end
+
+  // ==========================================================================
+  // Release capture
+  // ==========================================================================
+  reg ird_valid_reg;
+  reg [PORT_W-1:0] ird_port_reg;
+  reg [PRIO_W-1:0] ird_pg_reg;
+  reg [NCELL_W-1:0] ird_cells_reg;
+  reg irw_valid_reg;
+  reg [PORT_W-1:0] irw_port_reg;
+  reg [PRIO_W-1:0] irw_pg_reg;
+  reg [NCELL_W-1:0] irw_cells_reg;
+  reg erp_valid_reg;
+  reg [GQ_W-1:0] erp_queue_reg;
+  reg [NCELL_W-1:0] erp_cells_reg;
+  reg erf_valid_reg;
+  reg [GQ_W-1:0] erf_queue_reg;
+  reg [CNT_W-1:0] erf_cells_reg;
+  reg [1:0] cprel_count_reg;
+  reg [NUM_PG-1:0] ird_sel_reg;
+  reg [NUM_PG-1:0] irw_sel_reg;
+
+  wire release_in = ird_valid | irw_valid | erp_valid | erf_valid | (|cprel_count);
+  wire release_held = ird_valid_reg | irw_valid_reg | erp_valid_reg | erf_valid_reg |
+                      (|cprel_count_reg);
+
+  always @(posedge clk)
+    if (!rst_n) begin
+      ird_valid_reg   <= 1'b0;
+      irw_valid_reg   <= 1'b0;
+      erp_valid_reg   <= 1'b0;
+      erf_valid_reg   <= 1'b0;
+      cprel_count_reg <= 2'd0;
+    end else if (release_in | release_held) begin
+      ird_valid_reg   <= ird_valid;
+      irw_valid_reg   <= irw_valid;
+      erp_valid_reg   <= erp_valid;
+      erf_valid_reg   <= erf_valid;
+      cprel_count_reg <= cprel_count;
+    end
+
+  // Group selects are decoded here, so the counter reads below are AND-OR
+  // trees on flops rather than muxes behind a decoder.
+  wire [NUM_PG-1:0] ird_sel_next;
+  wire [NUM_PG-1:0] irw_sel_next;
+
+  generate
+    for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_rel_sel
+      assign ird_sel_next[gp] = ({ird_port, ird_pg} == gp);
+      assign irw_sel_next[gp] = ({irw_port, irw_pg} == gp);
+    end
+  endgenerate
+
+  always @(posedge clk)
+    if (ird_valid) begin
+      ird_port_reg  <= ird_port;
+      ird_pg_reg    <= ird_pg;
+      ird_cells_reg <= ird_cells;
+      ird_sel_reg   <= ird_sel_next;
+    end
+
+  always @(posedge clk)
+    if (irw_valid) begin
+      irw_port_reg  <= irw_port;
+      irw_pg_reg    <= irw_pg;
+      irw_cells_reg <= irw_cells;
+      irw_sel_reg   <= irw_sel_next;
+    end
+
+  always @(posedge clk)
+    if (erp_valid) begin
+      erp_queue_reg <= erp_queue;
+      erp_cells_reg <= erp_cells;
+    end
+
+  always @(posedge clk)
+    if (erf_valid) begin
+      erf_queue_reg <= erf_queue;
+      erf_cells_reg <= erf_cells;
     end
 
   // ==========================================================================
@@ -289,6 +393,7 @@ module rp_admit #(
   reg [   PORT_W-1:0] dec_port_reg;
   reg [   PRIO_W-1:0] dec_prio_reg;
   reg [    PGI_W-1:0] dec_grp_reg;
+  reg [   NUM_PG-1:0] dec_sel_reg;
   reg [    QID_W-1:0] dec_queue_reg;
   reg [NUM_PORTS-1:0] dec_dest_reg;
   reg                 dec_lossless_reg;
@@ -328,8 +433,8 @@ module rp_admit #(
   // Decision stage
   // ==========================================================================
   // Committed counts of the group
-  // A release reaches these counts at the end of its own cycle, so the
-  // decision sees it from the next cycle on.
+  // A release reaches these counts at the end of the cycle after it arrives,
+  // which the extra request stage matches.
   wire [CNT_W-1:0] cur_min_used = min_used_reg[pre_grp_reg*CNT_W+:CNT_W];
   wire [CNT_W-1:0] cur_shared_used = shared_used_reg[pre_grp_reg*CNT_W+:CNT_W];
   wire [CNT_W-1:0] cur_hdrm_used = hdrm_used_reg[pre_grp_reg*CNT_W+:CNT_W];
@@ -439,6 +544,14 @@ module rp_admit #(
     end
   endgenerate
 
+  wire [NUM_PG-1:0] pre_sel;
+
+  generate
+    for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_pre_sel
+      assign pre_sel[gp] = (pre_grp_reg == gp);
+    end
+  endgenerate
+
   wire dec_pick = commit_pass;
   wire dec_well_formed = ~pre_malformed_reg;
   wire [NUM_PORTS-1:0] picked_adm = variant_adm[dec_pick*NUM_PORTS+:NUM_PORTS];
@@ -464,6 +577,7 @@ module rp_admit #(
       dec_port_reg      <= pre_port_reg;
       dec_prio_reg      <= pre_prio_reg;
       dec_grp_reg       <= pre_grp_reg;
+      dec_sel_reg       <= pre_sel;
       dec_queue_reg     <= pre_queue_reg;
       dec_dest_reg      <= pre_dest_reg;
       dec_lossless_reg  <= pre_lossless_reg;
@@ -572,26 +686,55 @@ module rp_admit #(
   // held by a slot is merged into that slot. Releases drain the committed counts,
   // and the charge of the same cycle is added after them.
   wire [PGI_W-1:0] charge_grp = dec_grp_reg;
-  wire [PGI_W-1:0] ird_grp = {ird_port, ird_pg};
-  wire [PGI_W-1:0] irw_grp = {irw_port, irw_pg};
+  wire [PGI_W-1:0] ird_grp = {ird_port_reg, ird_pg_reg};
+  wire [PGI_W-1:0] irw_grp = {irw_port_reg, irw_pg_reg};
 
-  wire ird_on_charge = ird_valid & commit_live & (ird_grp == charge_grp);
-  wire irw_on_charge = irw_valid & commit_live & (irw_grp == charge_grp);
-  wire irw_on_ird = irw_valid & ird_valid & (irw_grp == ird_grp);
+  wire ird_on_charge = ird_valid_reg & commit_live & (ird_grp == charge_grp);
+  wire irw_on_charge = irw_valid_reg & commit_live & (irw_grp == charge_grp);
+  wire irw_on_ird = irw_valid_reg & ird_valid_reg & (irw_grp == ird_grp);
 
   wire charge_slot = commit_live;
   wire charge_released = ird_on_charge | irw_on_charge;
-  wire ird_slot = ird_valid & ~ird_on_charge;
-  wire irw_slot = irw_valid & ~irw_on_charge & ~irw_on_ird;
+  wire ird_slot = ird_valid_reg & ~ird_on_charge;
+  wire irw_slot = irw_valid_reg & ~irw_on_charge & ~irw_on_ird;
 
-  wire [REL_W-1:0] ird_cells_w = {1'b0, ird_cells};
-  wire [REL_W-1:0] irw_cells_w = {1'b0, irw_cells};
+  wire [REL_W-1:0] ird_cells_w = {1'b0, ird_cells_reg};
+  wire [REL_W-1:0] irw_cells_w = {1'b0, irw_cells_reg};
   wire [REL_W-1:0] ird_to_charge = ird_on_charge ? ird_cells_w : {REL_W{1'b0}};
   wire [REL_W-1:0] irw_to_charge = irw_on_charge ? irw_cells_w : {REL_W{1'b0}};
   wire [REL_W-1:0] charge_rel = ird_to_charge + irw_to_charge;
   wire [REL_W-1:0] ird_rel = ird_cells_w + (irw_on_ird ? irw_cells_w : {REL_W{1'b0}});
   wire [REL_W-1:0] irw_rel = irw_cells_w;
 
+
+  // Group reads
+  reg [CNT_W-1:0] charge_cur_min, charge_cur_shared, charge_cur_hdrm;
+  reg [CNT_W-1:0] ird_cur_min, ird_cur_shared, ird_cur_hdrm;
+  reg [CNT_W-1:0] irw_cur_min, irw_cur_shared, irw_cur_hdrm;
+
+  always @(*) begin
+    charge_cur_min    = {CNT_W{1'b0}};
+    charge_cur_shared = {CNT_W{1'b0}};
+    charge_cur_hdrm   = {CNT_W{1'b0}};
+    ird_cur_min       = {CNT_W{1'b0}};
+    ird_cur_shared    = {CNT_W{1'b0}};
+    ird_cur_hdrm      = {CNT_W{1'b0}};
+    irw_cur_min       = {CNT_W{1'b0}};
+    irw_cur_shared    = {CNT_W{1'b0}};
+    irw_cur_hdrm      = {CNT_W{1'b0}};
+    for (g = 0; g < NUM_PG; g = g + 1) begin
+      charge_cur_min = charge_cur_min | (min_used_reg[g*CNT_W+:CNT_W] & {CNT_W{dec_sel_reg[g]}});
+      charge_cur_shared = charge_cur_shared |
+                          (shared_used_reg[g*CNT_W+:CNT_W] & {CNT_W{dec_sel_reg[g]}});
+      charge_cur_hdrm = charge_cur_hdrm | (hdrm_used_reg[g*CNT_W+:CNT_W] & {CNT_W{dec_sel_reg[g]}});
+      ird_cur_min = ird_cur_min | (min_used_reg[g*CNT_W+:CNT_W] & {CNT_W{ird_sel_reg[g]}});
+      ird_cur_shared = ird_cur_shared | (shared_used_reg[g*CNT_W+:CNT_W] & {CNT_W{ird_sel_reg[g]}});
+      ird_cur_hdrm = ird_cur_hdrm | (hdrm_used_reg[g*CNT_W+:CNT_W] & {CNT_W{ird_sel_reg[g]}});
+      irw_cur_min = irw_cur_min | (min_used_reg[g*CNT_W+:CNT_W] & {CNT_W{irw_sel_reg[g]}});
+      irw_cur_shared = irw_cur_shared | (shared_used_reg[g*CNT_W+:CNT_W] & {CNT_W{irw_sel_reg[g]}});
+      irw_cur_hdrm = irw_cur_hdrm | (hdrm_used_reg[g*CNT_W+:CNT_W] & {CNT_W{irw_sel_reg[g]}});
+    end
+  end
 
   wire [CNT_W-1:0] kept_min, kept_shared, kept_hdrm, charged_min, charged_shared, charged_hdrm;
   wire [CNT_W-1:0] ird_next_min, ird_next_shared, ird_next_hdrm;
@@ -610,9 +753,9 @@ module rp_admit #(
       .NUM_CELLS      (NUM_CELLS),
       .COPY_ENTRIES   (COPY_ENTRIES)
   ) u_rel_kept (
-      .cur_min    (min_used_reg[charge_grp*CNT_W+:CNT_W]),
-      .cur_shared (shared_used_reg[charge_grp*CNT_W+:CNT_W]),
-      .cur_hdrm   (hdrm_used_reg[charge_grp*CNT_W+:CNT_W]),
+      .cur_min    (charge_cur_min),
+      .cur_shared (charge_cur_shared),
+      .cur_hdrm   (charge_cur_hdrm),
       .rel_cells  (charge_rel),
       .add_min    ({NCELL_W{1'b0}}),
       .add_shared ({NCELL_W{1'b0}}),
@@ -630,9 +773,9 @@ module rp_admit #(
       .NUM_CELLS      (NUM_CELLS),
       .COPY_ENTRIES   (COPY_ENTRIES)
   ) u_rel_charged (
-      .cur_min    (min_used_reg[charge_grp*CNT_W+:CNT_W]),
-      .cur_shared (shared_used_reg[charge_grp*CNT_W+:CNT_W]),
-      .cur_hdrm   (hdrm_used_reg[charge_grp*CNT_W+:CNT_W]),
+      .cur_min    (charge_cur_min),
+      .cur_shared (charge_cur_shared),
+      .cur_hdrm   (charge_cur_hdrm),
       .rel_cells  (charge_rel),
       .add_min    (dec_min_reg),
       .add_shared (commit_shared),
@@ -650,9 +793,9 @@ module rp_admit #(
       .NUM_CELLS      (NUM_CELLS),
       .COPY_ENTRIES   (COPY_ENTRIES)
   ) u_rel_ird (
-      .cur_min    (min_used_reg[ird_grp*CNT_W+:CNT_W]),
-      .cur_shared (shared_used_reg[ird_grp*CNT_W+:CNT_W]),
-      .cur_hdrm   (hdrm_used_reg[ird_grp*CNT_W+:CNT_W]),
+      .cur_min    (ird_cur_min),
+      .cur_shared (ird_cur_shared),
+      .cur_hdrm   (ird_cur_hdrm),
       .rel_cells  (ird_rel),
       .add_min    ({NCELL_W{1'b0}}),
       .add_shared ({NCELL_W{1'b0}}),
@@ -670,9 +813,9 @@ module rp_admit #(
       .NUM_CELLS      (NUM_CELLS),
       .COPY_ENTRIES   (COPY_ENTRIES)
   ) u_rel_irw (
-      .cur_min    (min_used_reg[irw_grp*CNT_W+:CNT_W]),
-      .cur_shared (shared_used_reg[irw_grp*CNT_W+:CNT_W]),
-      .cur_hdrm   (hdrm_used_reg[irw_grp*CNT_W+:CNT_W]),
+      .cur_min    (irw_cur_min),
+      .cur_shared (irw_cur_shared),
+      .cur_hdrm   (irw_cur_hdrm),
       .rel_cells  (irw_rel),
       .add_min    ({NCELL_W{1'b0}}),
       .add_shared ({NCELL_W{1'b0}}),
@@ -685,9 +828,9 @@ module rp_admit #(
 
   generate
     for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_grp
-      wire hit_charge = charge_slot & (charge_grp == gp);
-      wire hit_ird = ird_slot & (ird_grp == gp);
-      wire hit_irw = irw_slot & (irw_grp == gp);
+      wire hit_charge = charge_slot & dec_sel_reg[gp];
+      wire hit_ird = ird_slot & ird_sel_reg[gp];
+      wire hit_irw = irw_slot & irw_sel_reg[gp];
       wire grp_en = (hit_charge & (commit_fire | charge_released)) | hit_ird | hit_irw;
 
       wire [CNT_W-1:0] charge_min_next = commit_fire ? charged_min : kept_min;
@@ -724,25 +867,24 @@ module rp_admit #(
                                       (ird_slot ? ird_shared_rel_w : {ARITH_W{1'b0}}) +
                                       (irw_slot ? irw_shared_rel_w : {ARITH_W{1'b0}});
   wire [ARITH_W-1:0] total_charge = {{(ARITH_W - NCELL_W) {1'b0}}, commit_shared};
+  wire [ARITH_W-1:0] total_base = commit_fire ? total_w + total_charge : total_w;
 
   // verilator lint_off UNUSEDSIGNAL
   // Counts stay below 2^CNT_W, so the top bits of the sums are zero.
-  wire [ARITH_W-1:0] total_kept = total_w - shared_rel_sum;
-  wire [ARITH_W-1:0] total_added = total_w - shared_rel_sum + total_charge;
+  wire [ARITH_W-1:0] total_next = total_base - shared_rel_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire total_en = (commit_fire & dec_shared_reg) | ird_valid | irw_valid;
+  wire total_en = (commit_fire & dec_shared_reg) | ird_valid_reg | irw_valid_reg;
 
   always @(posedge clk)
     if (!rst_n) shared_total_reg <= {CNT_W{1'b0}};
-    else if (total_en)
-      shared_total_reg <= commit_fire ? total_added[CNT_W-1:0] : total_kept[CNT_W-1:0];
+    else if (total_en) shared_total_reg <= total_next[CNT_W-1:0];
 
   // ==========================================================================
   // Egress queue counters
   // ==========================================================================
-  wire [ARITH_W-1:0] erp_rel = {{(ARITH_W - NCELL_W) {1'b0}}, erp_cells};
-  wire [ARITH_W-1:0] erf_rel = {{(ARITH_W - CNT_W) {1'b0}}, erf_cells};
+  wire [ARITH_W-1:0] erp_rel = {{(ARITH_W - NCELL_W) {1'b0}}, erp_cells_reg};
+  wire [ARITH_W-1:0] erf_rel = {{(ARITH_W - CNT_W) {1'b0}}, erf_cells_reg};
   wire [ARITH_W-1:0] q_charge = {{(ARITH_W - NCELL_W) {1'b0}}, dec_ncells_reg};
 
   // verilator lint_off UNUSEDSIGNAL
@@ -752,8 +894,8 @@ module rp_admit #(
       for (gq = 0; gq < QUEUES_PER_PORT; gq = gq + 1) begin : g_queue
         localparam integer GLOBAL_Q = gp * QUEUES_PER_PORT + gq;
         localparam integer LOCAL_Q = gq;
-        wire hit_pick = erp_valid & (erp_queue == GLOBAL_Q[GQ_W-1:0]);
-        wire hit_flush = erf_valid & (erf_queue == GLOBAL_Q[GQ_W-1:0]);
+        wire hit_pick = erp_valid_reg & (erp_queue_reg == GLOBAL_Q[GQ_W-1:0]);
+        wire hit_flush = erf_valid_reg & (erf_queue_reg == GLOBAL_Q[GQ_W-1:0]);
         wire charged = commit_fire & dec_adm_reg[gp] & (dec_queue_reg == LOCAL_Q[QID_W-1:0]);
         wire [ARITH_W-1:0] pick_rel = hit_pick ? erp_rel : {ARITH_W{1'b0}};
         wire [ARITH_W-1:0] flush_rel = hit_flush ? erf_rel : {ARITH_W{1'b0}};
@@ -774,14 +916,14 @@ module rp_admit #(
   // Copy pool
   // ==========================================================================
   wire copies_charged = commit_fire & commit_multi;
-  wire [COPY_CNT_W-1:0] copies_rel = {{(COPY_CNT_W - 2) {1'b0}}, cprel_count};
+  wire [COPY_CNT_W-1:0] copies_rel = {{(COPY_CNT_W - 2) {1'b0}}, cprel_count_reg};
   wire [COPY_CNT_W-1:0] copies_add = {{(COPY_CNT_W - NCOPY_W) {1'b0}}, commit_copies};
   wire [COPY_CNT_W-1:0] copies_next = copies_charged ? copies_used_reg + copies_add - copies_rel :
                                       copies_used_reg - copies_rel;
 
   always @(posedge clk)
     if (!rst_n) copies_used_reg <= {COPY_CNT_W{1'b0}};
-    else if (copies_charged | (cprel_count != 2'd0)) copies_used_reg <= copies_next;
+    else if (copies_charged | (cprel_count_reg != 2'd0)) copies_used_reg <= copies_next;
 
   // ==========================================================================
   // XOFF levels
@@ -801,7 +943,7 @@ module rp_admit #(
       wire lossless = cfg_lossless_mask[gp%`RP_NUM_PRIO];
       wire set = (shared_used >= xoff_limit) | hdrm_busy;
       wire clear = (shared_used <= xon_limit) & ~hdrm_busy;
-      wire copy_set = advance & commit_copy_xoff & (dec_grp_reg == gp);
+      wire copy_set = advance & commit_copy_xoff & dec_sel_reg[gp];
 
       assign buf_xoff_next[gp]  = lossless & (set | (buf_xoff_reg[gp] & ~clear));
       assign copy_xoff_next[gp] = lossless & (copy_set | (copy_xoff_reg[gp] & ~copy_xon));
