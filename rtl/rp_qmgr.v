@@ -185,6 +185,36 @@ module rp_qmgr #(
     end
   endfunction
 
+  // count plus one (up) or minus one
+  function [CNT_W-1:0] count_step;
+    input [CNT_W-1:0] count;
+    input up;
+    integer i;
+    reg carry;
+    begin
+      carry = 1'b1;
+      for (i = 0; i < CNT_W; i = i + 1) begin
+        count_step[i] = count[i] ^ carry;
+        carry = carry & (count[i] ~^ up);
+      end
+    end
+  endfunction
+
+  // sum of two counts
+  function [CNT_W-1:0] count_sum;
+    input [CNT_W-1:0] left;
+    input [CNT_W-1:0] right;
+    integer i;
+    reg carry;
+    begin
+      carry = 1'b0;
+      for (i = 0; i < CNT_W; i = i + 1) begin
+        count_sum[i] = left[i] ^ right[i] ^ carry;
+        carry        = (left[i] & right[i]) | (carry & (left[i] ^ right[i]));
+      end
+    end
+  endfunction
+
   function [NUM_QUEUES-1:0] first_set;
     input [NUM_QUEUES-1:0] bits;
     begin
@@ -257,14 +287,12 @@ module rp_qmgr #(
     app_queue_head    = 1'b0;
     app_queue_tail    = {ID_W{1'b0}};
     for (a = 0; a < NUM_QUEUES; a = a + 1) begin
-      if (app_dec[a]) begin
-        app_queue_nonzero = count_nonzero[a];
-        app_queue_one     = count_one[a];
-        app_queue_copy    = tail_copy[a];
-        app_queue_drop    = q_dropmode[a];
-        app_queue_head    = q_head_valid[a];
-        app_queue_tail    = tail_addr[a*ID_W+:ID_W];
-      end
+      app_queue_nonzero = app_queue_nonzero | (count_nonzero[a] & app_dec[a]);
+      app_queue_one     = app_queue_one | (count_one[a] & app_dec[a]);
+      app_queue_copy    = app_queue_copy | (tail_copy[a] & app_dec[a]);
+      app_queue_drop    = app_queue_drop | (q_dropmode[a] & app_dec[a]);
+      app_queue_head    = app_queue_head | (q_head_valid[a] & app_dec[a]);
+      app_queue_tail    = app_queue_tail | (tail_addr[a*ID_W+:ID_W] & {ID_W{app_dec[a]}});
     end
   end
 
@@ -289,7 +317,6 @@ module rp_qmgr #(
   assign s_app_ready = rst_n & (app_drop ? det_take_drop : (~app_linked | link_ready));
 
   wire app_fire = s_app_valid & s_app_ready;
-  wire app_list_fire = app_fire & ~app_drop;
   wire app_drop_fire = app_fire & app_drop;
   wire link_stall = s_app_valid & ~app_drop & app_linked & ~link_ready & rst_n;
 
@@ -300,30 +327,29 @@ module rp_qmgr #(
     if (!rst_n) app_wait_reg <= 1'b0;
     else if (link_stall | app_wait_reg) app_wait_reg <= link_stall;
 
+  // The queue of a waiting append is kept decoded in a register, which is
+  // exact because a stalled append holds its payload. This keeps the input
+  // index out of the flush arbiter.
+  reg [NUM_QUEUES-1:0] app_wait_dec_reg;
+
+  always @(posedge clk)
+    if (!rst_n) app_wait_dec_reg <= {NUM_QUEUES{1'b0}};
+    else if (link_stall | app_wait_reg) app_wait_dec_reg <= app_dec & {NUM_QUEUES{link_stall}};
+
   // ==========================================================================
   // Pick and packet start
   // ==========================================================================
-  reg                pick_head_valid;
+  wire               pick_head_valid = |(q_head_valid & pick_dec);
+  wire               pick_multi = |(count_multi & pick_dec);
+  wire               pick_next_valid = |(next_valid & pick_dec);
+  wire               pick_pf_safe = |(pf_safe & pick_dec);
   reg     [QD_W-1:0] pick_qd;
-  reg                pick_multi;
-  reg                pick_next_valid;
-  reg                pick_pf_safe;
 
   integer            p;
   always @* begin
-    pick_head_valid = 1'b0;
-    pick_qd         = {QD_W{1'b0}};
-    pick_multi      = 1'b0;
-    pick_next_valid = 1'b0;
-    pick_pf_safe    = 1'b0;
+    pick_qd = {QD_W{1'b0}};
     for (p = 0; p < NUM_QUEUES; p = p + 1) begin
-      if (pick_dec[p]) begin
-        pick_head_valid = q_head_valid[p];
-        pick_qd         = head_qd[p*QD_W+:QD_W];
-        pick_multi      = count_multi[p];
-        pick_next_valid = next_valid[p];
-        pick_pf_safe    = pf_safe[p];
-      end
+      pick_qd = pick_qd | (head_qd[p*QD_W+:QD_W] & {QD_W{pick_dec[p]}});
     end
   end
 
@@ -356,6 +382,8 @@ module rp_qmgr #(
   assign erp_queue    = ps_queue_reg;
   assign erp_cells    = erp_cells_reg;
 
+  wire    [NUM_QUEUES-1:0] ps_dec = QUEUE_ONE << ps_queue_reg;
+
   // ==========================================================================
   // Successor prefetch
   // ==========================================================================
@@ -372,23 +400,36 @@ module rp_qmgr #(
   wire                     pf_commit = ~pf_hold_valid_reg & pf_any;
 
   // round robin over the queues that want a read
+  // Both candidates are looked up and the pointer choice comes last, which
+  // keeps the wide OR of the masked requests off the address path.
   wire    [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
-  wire    [NUM_QUEUES-1:0] pf_pick = (|pf_masked) ? first_set(pf_masked) : first_set(pf_want);
+  wire                     pf_use_masked = |pf_masked;
+  wire    [NUM_QUEUES-1:0] pf_first_masked = first_set(pf_masked);
+  wire    [NUM_QUEUES-1:0] pf_first_any = first_set(pf_want);
+  wire    [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
 
-  reg     [      ID_W-1:0] pf_pick_addr;
-  reg                      pf_pick_copy;
+  reg     [      ID_W-1:0] pf_masked_addr;
+  reg     [      ID_W-1:0] pf_any_addr;
+  reg                      pf_masked_copy;
+  reg                      pf_any_copy;
 
   integer                  f;
   always @* begin
-    pf_pick_addr = {ID_W{1'b0}};
-    pf_pick_copy = 1'b0;
+    pf_masked_addr = {ID_W{1'b0}};
+    pf_any_addr    = {ID_W{1'b0}};
+    pf_masked_copy = 1'b0;
+    pf_any_copy    = 1'b0;
     for (f = 0; f < NUM_QUEUES; f = f + 1) begin
-      if (pf_pick[f]) begin
-        pf_pick_addr = head_qd[f*QD_W+QD_ID_LSB+:ID_W];
-        pf_pick_copy = head_qd[f*QD_W+QD_COPY_BIT];
-      end
+      pf_masked_addr = pf_masked_addr |
+          (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_masked[f]}});
+      pf_any_addr = pf_any_addr | (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_any[f]}});
+      pf_masked_copy = pf_masked_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_masked[f]);
+      pf_any_copy = pf_any_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_any[f]);
     end
   end
+
+  wire [ID_W-1:0] pf_pick_addr = pf_use_masked ? pf_masked_addr : pf_any_addr;
+  wire            pf_pick_copy = pf_use_masked ? pf_masked_copy : pf_any_copy;
 
   wire            pf_out_valid = pf_hold_valid_reg | pf_any;
   wire [GQ_W-1:0] pf_out_queue = pf_hold_valid_reg ? pf_hold_queue_reg : encode(pf_pick);
@@ -476,11 +517,9 @@ module rp_qmgr #(
     det_pick_count = {CNT_W{1'b0}};
     det_pick_cells = {CNT_W{1'b0}};
     for (d = 0; d < NUM_QUEUES; d = d + 1) begin
-      if (det_pick[d]) begin
-        det_pick_qd    = head_qd[d*QD_W+:QD_W];
-        det_pick_count = pkt_count[d*CNT_W+:CNT_W];
-        det_pick_cells = cell_count[d*CNT_W+:CNT_W];
-      end
+      det_pick_qd    = det_pick_qd | (head_qd[d*QD_W+:QD_W] & {QD_W{det_pick[d]}});
+      det_pick_count = det_pick_count | (pkt_count[d*CNT_W+:CNT_W] & {CNT_W{det_pick[d]}});
+      det_pick_cells = det_pick_cells | (cell_count[d*CNT_W+:CNT_W] & {CNT_W{det_pick[d]}});
     end
   end
 
@@ -519,55 +558,63 @@ module rp_qmgr #(
   genvar q;
   generate
     for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
-      reg  [       QD_W-1:0] head_qd_reg;
-      reg                    head_valid_reg;
-      reg  [       QD_W-1:0] next_qd_reg;
-      reg                    next_valid_reg;
-      reg  [       ID_W-1:0] tail_addr_reg;
-      reg                    tail_copy_reg;
-      reg  [      CNT_W-1:0] pkt_count_reg;
-      reg  [   QBYTES_W-1:0] byte_count_reg;
-      reg  [      CNT_W-1:0] cell_count_reg;
-      reg                    inflight_reg;
-      reg                    pf_pending_reg;
-      reg                    pf_discard_reg;
-      reg                    flush_pending_reg;
-      reg                    flush_done_reg;
-      reg                    status_head_reg;
-      reg                    status_nonempty_reg;
+      reg  [     QD_W-1:0] head_qd_reg;
+      reg                  head_valid_reg;
+      reg  [     QD_W-1:0] next_qd_reg;
+      reg                  next_valid_reg;
+      reg  [     ID_W-1:0] tail_addr_reg;
+      reg                  tail_copy_reg;
+      reg  [    CNT_W-1:0] pkt_count_reg;
+      reg  [ QBYTES_W-1:0] byte_count_reg;
+      reg  [    CNT_W-1:0] cell_count_reg;
+      reg                  inflight_reg;
+      reg                  pf_pending_reg;
+      reg                  pf_discard_reg;
+      reg                  flush_pending_reg;
+      reg                  flush_done_reg;
+      reg                  status_head_reg;
+      reg                  status_nonempty_reg;
 
       // events on this queue
-      wire                   app_hit = app_list_fire & app_dec[q];
-      wire                   stall_hit = link_stall & app_dec[q];
-      wire                   pick_hit = pick_valid & pick_dec[q] & status_head_reg;
-      wire                   ha_hit = ha_valid & ha_dec[q];
-      wire                   rsp_hit = rsp_dec[q];
-      wire                   det_hit = det_grant[q];
+      wire                 pick_hit = pick_valid & pick_dec[q] & status_head_reg;
+      wire                 ha_hit = ha_valid & ha_dec[q];
+      wire                 rsp_hit = rsp_dec[q];
+      wire                 det_hit = det_grant[q];
 
       // The head's own prefetch can be relied on at a pop only once the read
       // has been taken, because the popped cell may be freed soon after.
-      wire                   pf_held = pf_present[q] & ~pf_fire_dec[q];
-      wire                   own_safe = (pf_pending_reg | pf_fire_dec[q]) & ~pf_discard_reg;
-      wire                   own_unsafe = pf_held & ~pf_discard_reg;
-      wire                   rsp_use = rsp_hit & ~pf_discard_reg;
+      wire                 pf_held = pf_present[q] & ~pf_fire_dec[q];
+      wire                 own_safe = (pf_pending_reg | pf_fire_dec[q]) & ~pf_discard_reg;
+      wire                 own_unsafe = pf_held & ~pf_discard_reg;
+      wire                 rsp_use = rsp_hit & ~pf_discard_reg;
 
-      wire                   nonzero = |pkt_count_reg;
-      wire                   multi = |pkt_count_reg[CNT_W-1:1];
-      wire                   one = nonzero & ~multi;
-      wire                   two = (pkt_count_reg == COUNT_TWO);
+      wire                 nonzero = |pkt_count_reg;
+      wire                 multi = |pkt_count_reg[CNT_W-1:1];
+      wire                 one = nonzero & ~multi;
+      wire                 two = (pkt_count_reg == COUNT_TWO);
 
       // entries ahead of an append in this cycle, after the pick
-      wire                   rest_none = ~nonzero | (one & pick_hit);
-      wire                   rest_one = (one & ~pick_hit) | (two & pick_hit);
+      wire                 rest_none = ~nonzero | (one & pick_hit);
+      wire                 rest_one = (one & ~pick_hit) | (two & pick_hit);
 
-      wire [  `RP_LEN_W-1:0] head_len = head_qd_reg[QD_LEN_LSB+:`RP_LEN_W];
-      wire [`RP_NCELL_W-1:0] head_cells = cells_of(head_len);
-      wire                   head_short = head_qd_reg[QD_COPY_BIT] | (head_len <= ONE_CELL_LEN);
+      // The append outcome for this queue is formed again from its own state,
+      // equal to the shared decision when the append names it. This keeps the
+      // wide lookup behind s_app_ready out of every queue's update.
+      wire                 app_leaving = ~app_wait_reg & one & pick_hit;
+      wire                 app_linked_here = nonzero & ~app_leaving;
+      wire                 link_ready_here = tail_copy_reg ? m_ctw_ready : m_ltw_ready;
+      wire                 app_blocked = q_dropmode[q] & ~app_wait_reg;
+      wire                 app_try = rst_n & s_app_valid & app_dec[q] & ~app_blocked;
+      wire                 app_hit = app_try & (~app_linked_here | link_ready_here);
+      wire                 stall_hit = app_try & app_linked_here & ~link_ready_here;
+
+      wire [`RP_LEN_W-1:0] head_len = head_qd_reg[QD_LEN_LSB+:`RP_LEN_W];
+      wire                 head_short = head_qd_reg[QD_COPY_BIT] | (head_len <= ONE_CELL_LEN);
 
       // head
-      reg  [       QD_W-1:0] head_qd_next;
-      reg                    head_valid_next;
-      reg                    head_en;
+      reg  [     QD_W-1:0] head_qd_next;
+      reg                  head_valid_next;
+      reg                  head_en;
 
       always @* begin
         head_en         = 1'b1;
@@ -650,33 +697,51 @@ module rp_qmgr #(
 
       // counts
       wire                count_en = det_hit | app_hit | pick_hit;
+
+      // The cells of a popped packet are taken off in the next cycle, from
+      // the packet start register, so the pick drives no adder. Readers see
+      // the count with that pending pop already applied.
+      wire                pop_here = ps_valid_reg & ps_dec[q];
+      wire                cell_en = det_hit | app_hit | pop_here;
+      wire [   CNT_W-1:0] cell_pop = pop_here ? widen_cells(erp_cells_reg) : {CNT_W{1'b0}};
+      wire [   CNT_W-1:0] cell_count_now = cell_count_reg - cell_pop;
       wire [   CNT_W-1:0] pkt_count_next;
       wire [QBYTES_W-1:0] byte_count_next;
       wire [   CNT_W-1:0] cell_count_next;
 
+      // The count sums are formed ahead of the late append and pick strobes,
+      // which only select among them. They are written as bit logic so that
+      // synthesis does not fold them into one adder with the strobes on its
+      // operand.
+      wire                count_up = app_hit & ~pick_hit;
+      wire                count_down = pick_hit & ~app_hit;
+      wire                count_same = ~count_up & ~count_down;
+      wire [   CNT_W-1:0] pkt_count_inc = count_step(pkt_count_reg, 1'b1);
+      wire [   CNT_W-1:0] pkt_count_dec = count_step(pkt_count_reg, 1'b0);
+      wire [   CNT_W-1:0] cell_count_added = count_sum(cell_count_now, widen_cells(app_cells));
+
       assign pkt_count_next = det_hit ? {CNT_W{1'b0}} :
-          pkt_count_reg + {{(CNT_W - 1) {1'b0}}, app_hit} - {{(CNT_W - 1) {1'b0}}, pick_hit};
+          count_up ? pkt_count_inc : count_down ? pkt_count_dec : pkt_count_reg;
       assign byte_count_next = det_hit ? {QBYTES_W{1'b0}} : byte_count_reg + (app_hit ? widen_len(
           app_len
       ) : {QBYTES_W{1'b0}}) - (pick_hit ? widen_len(
           head_len
       ) : {QBYTES_W{1'b0}});
-      assign cell_count_next = det_hit ? {CNT_W{1'b0}} : cell_count_reg + (app_hit ? widen_cells(
-          app_cells
-      ) : {CNT_W{1'b0}}) - (pick_hit ? widen_cells(
-          head_cells
-      ) : {CNT_W{1'b0}});
+      assign cell_count_next = det_hit ? {CNT_W{1'b0}} :
+          app_hit ? cell_count_added : cell_count_now;
 
       always @(posedge clk)
         if (!rst_n) begin
           pkt_count_reg  <= {CNT_W{1'b0}};
           byte_count_reg <= {QBYTES_W{1'b0}};
-          cell_count_reg <= {CNT_W{1'b0}};
         end else if (count_en) begin
           pkt_count_reg  <= pkt_count_next;
           byte_count_reg <= byte_count_next;
-          cell_count_reg <= cell_count_next;
         end
+
+      always @(posedge clk)
+        if (!rst_n) cell_count_reg <= {CNT_W{1'b0}};
+        else if (cell_en) cell_count_reg <= cell_count_next;
 
       // in flight and prefetch
       // A popped head with entries behind it and no next QD waits for its
@@ -717,7 +782,7 @@ module rp_qmgr #(
       // still attached when the write completes.
       wire flush_ready = flush_pending_reg & q_dropmode[q] & ~inflight_reg & ~pf_pending_reg &
           ~pf_hold_dec[q] &
-          ~(app_wait_reg & app_dec[q]);
+          ~app_wait_dec_reg[q];
       wire flush_empty = flush_ready & ~nonzero;
       wire flush_en = q_dropmode[q] | flush_pending_reg | flush_done_reg;
       wire flush_done_next = q_dropmode[q] & (flush_done_reg | det_hit | flush_empty);
@@ -737,7 +802,10 @@ module rp_qmgr #(
       // status
       // While an append waits for its link write, the entry it links to must
       // not be picked, or the write could land after that cell is freed.
-      wire hold_for_link = stall_hit & (pkt_count_next == COUNT_ONE);
+      wire nonempty_next = ~det_hit & (count_up | (count_down & multi) | (count_same & nonzero));
+      wire single_next = ~det_hit &
+          ((count_up & ~nonzero) | (count_down & two) | (count_same & one));
+      wire hold_for_link = stall_hit & single_next;
       wire status_en = head_en | count_en | flush_en | stall_hit;
 
       always @(posedge clk)
@@ -746,7 +814,7 @@ module rp_qmgr #(
           status_nonempty_reg <= 1'b0;
         end else if (status_en) begin
           status_head_reg     <= head_valid_next & ~flush_pending_next & ~hold_for_link;
-          status_nonempty_reg <= |pkt_count_next;
+          status_nonempty_reg <= nonempty_next;
         end
 
       // gathered for the shared logic
@@ -757,7 +825,7 @@ module rp_qmgr #(
       assign tail_copy[q]                       = tail_copy_reg;
       assign pkt_count[q*CNT_W+:CNT_W]          = pkt_count_reg;
       assign byte_count[q*QBYTES_W+:QBYTES_W]   = byte_count_reg;
-      assign cell_count[q*CNT_W+:CNT_W]         = cell_count_reg;
+      assign cell_count[q*CNT_W+:CNT_W]         = cell_count_now;
       assign count_nonzero[q]                   = nonzero;
       assign count_one[q]                       = one;
       assign count_multi[q]                     = multi;
