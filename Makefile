@@ -82,7 +82,7 @@ mutants:
 tb-verilator:
 	@test -f dv/tb/tb.f || { echo "dv/tb/tb.f is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/tb-verilator
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module tb \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) --top-module tb \
 	  -f dv/tb/tb.f -Mdir $(BUILD_DIR)/tb-verilator -o tb
 
 # ============================================================================

@@ -48,6 +48,7 @@ module rp_sched_drr #(
   localparam [31:0] CG_32 = CLASS_GROUPS;
   localparam [GQ_W-1:0] QPP_G = QPP_32[GQ_W-1:0];
   localparam [GQ_W-1:0] CG_G = CG_32[GQ_W-1:0];
+  localparam [DEF_W-1:0] DEF_ONE = {{(DEF_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Deficit signs and in-flight holds
@@ -148,7 +149,6 @@ module rp_sched_drr #(
   wire [       QNT_W-1:0] sel_g_quantum =
       use_shadow ? port_g_shadow[step_group*QNT_W+:QNT_W] : port_g_quantum[step_group*QNT_W+:QNT_W];
   wire [LEN_W-1:0] sel_len = port_q_len[step_local*LEN_W+:LEN_W];
-  wire [QNT_W-1:0] sel_len_wide = {{(QNT_W - LEN_W) {1'b0}}, sel_len};
 
   // ==========================================================================
   // Stage 3 registers
@@ -167,8 +167,9 @@ module rp_sched_drr #(
   reg s3_wrap_reg;
   reg [DEF_W-1:0] s3_q_deficit_reg;
   reg [DEF_W-1:0] s3_g_deficit_reg;
-  reg [QNT_W-1:0] s3_q_operand_reg;
-  reg [QNT_W-1:0] s3_g_operand_reg;
+  reg [QNT_W-1:0] s3_q_add_reg;
+  reg [QNT_W-1:0] s3_g_add_reg;
+  reg [LEN_W-1:0] s3_len_reg;
 
   wire s3_valid_en = sel_valid | s3_valid_reg;
 
@@ -205,8 +206,9 @@ module rp_sched_drr #(
       s3_slot_reg      <= step_slot;
       s3_q_deficit_reg <= port_q_deficit[step_local*DEF_W+:DEF_W];
       s3_g_deficit_reg <= port_g_deficit[step_group*DEF_W+:DEF_W];
-      s3_q_operand_reg <= step_q_fill ? sel_q_quantum : sel_len_wide;
-      s3_g_operand_reg <= step_g_fill ? sel_g_quantum : sel_len_wide;
+      s3_q_add_reg     <= step_q_fill ? sel_q_quantum : {QNT_W{1'b0}};
+      s3_g_add_reg     <= step_g_fill ? sel_g_quantum : {QNT_W{1'b0}};
+      s3_len_reg       <= sel_len;
     end
   end
 
@@ -216,24 +218,34 @@ module rp_sched_drr #(
   // Pause, drop mode and credit can change after the step was chosen, so the
   // pick is checked against the status of its own cycle. A refused pick
   // commits nothing and the port is simply evaluated again.
-  wire [GQ_W-1:0] s3_port_wide = {{(GQ_W - PORT_W) {1'b0}}, s3_port_reg};
-  wire [GQ_W-1:0] s3_queue = s3_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, s3_local_reg};
-  wire            s3_take = s3_nc_reg | s3_pick_reg;
-  wire            s3_ok = q_elig[s3_queue] & port_ready[s3_port_reg];
-  wire            s3_commit = s3_valid_reg & (~s3_take | s3_ok);
+  wire [ GQ_W-1:0] s3_port_wide = {{(GQ_W - PORT_W) {1'b0}}, s3_port_reg};
+  wire [ GQ_W-1:0] s3_queue = s3_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, s3_local_reg};
+  wire             s3_take = s3_nc_reg | s3_pick_reg;
+  wire             s3_ok = q_elig[s3_queue] & port_ready[s3_port_reg];
+  wire             s3_commit = s3_valid_reg & (~s3_take | s3_ok);
 
-  assign pick_valid = s3_valid_reg & s3_take & s3_ok;
+  // Deficit after the fill, and after the fill and the pick
+  wire [DEF_W-1:0] s3_q_add_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_q_add_reg};
+  wire [DEF_W-1:0] s3_g_add_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_g_add_reg};
+  wire [DEF_W-1:0] s3_len_inv = ~{{(DEF_W - LEN_W) {1'b0}}, s3_len_reg};
+  wire [DEF_W-1:0] q_fill_sum = s3_q_deficit_reg + s3_q_add_ext;
+  wire [DEF_W-1:0] g_fill_sum = s3_g_deficit_reg + s3_g_add_ext;
+  wire [DEF_W-1:0] q_pick_sum = s3_q_deficit_reg + s3_q_add_ext + s3_len_inv + DEF_ONE;
+  wire [DEF_W-1:0] g_pick_sum = s3_g_deficit_reg + s3_g_add_ext + s3_len_inv + DEF_ONE;
+
+  // A fill that leaves the deficit at zero or below permits no pick
+  wire             q_fill_ok = ~s3_q_fill_reg | (~q_fill_sum[DEF_W-1] & |q_fill_sum);
+  wire             g_fill_ok = ~s3_g_fill_reg | (~g_fill_sum[DEF_W-1] & |g_fill_sum);
+  wire             s3_drr_pick = s3_pick_reg & q_fill_ok & g_fill_ok;
+
+  assign pick_valid = s3_valid_reg & s3_ok & (s3_nc_reg | s3_drr_pick);
   assign pick_queue = s3_queue;
 
-  // Deficit arithmetic: a pick subtracts the head length, a fill adds the quantum
-  wire [DEF_W-1:0] s3_q_operand_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_q_operand_reg};
-  wire [DEF_W-1:0] s3_g_operand_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_g_operand_reg};
-  wire [     DEF_W-1:0] q_sum =
-      s3_q_deficit_reg + (s3_q_operand_ext ^ {DEF_W{s3_pick_reg}}) + {{(DEF_W - 1) {1'b0}}, s3_pick_reg};
-  wire [     DEF_W-1:0] g_sum =
-      s3_g_deficit_reg + (s3_g_operand_ext ^ {DEF_W{s3_pick_reg}}) + {{(DEF_W - 1) {1'b0}}, s3_pick_reg};
-
-  wire q_write = s3_commit & (s3_pick_reg | s3_q_fill_reg);
+  // A group fill that permits no pick leaves the queue level untouched
+  wire [DEF_W-1:0] q_sum = s3_drr_pick ? q_pick_sum : q_fill_sum;
+  wire [DEF_W-1:0] g_sum = s3_drr_pick ? g_pick_sum : g_fill_sum;
+  wire q_step = s3_commit & g_fill_ok;
+  wire q_write = q_step & (s3_pick_reg | s3_q_fill_reg);
   wire g_write = s3_commit & (s3_pick_reg | s3_g_fill_reg);
   wire [GQ_W-1:0] q_write_index = s3_queue;
   wire [GQ_W-1:0] g_write_index = s3_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s3_group_reg};
@@ -335,7 +347,8 @@ module rp_sched_drr #(
   generate
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin : g_group
       localparam FIRST = (g % CLASS_GROUPS) * QUEUES_PER_GRP;
-      localparam DRR_QUEUES = (FIRST + QUEUES_PER_GRP > NC_QUEUE) ? NC_QUEUE - FIRST : QUEUES_PER_GRP;
+      localparam LAST = FIRST + QUEUES_PER_GRP;
+      localparam DRR_QUEUES = (LAST > NC_QUEUE) ? NC_QUEUE - FIRST : QUEUES_PER_GRP;
       localparam BASE = (g / CLASS_GROUPS) * QUEUES_PER_PORT + FIRST;
 
       reg  [ DEF_W-1:0] deficit_reg;
@@ -357,7 +370,7 @@ module rp_sched_drr #(
         if (apply_now[g/CLASS_GROUPS]) quantum_reg <= cfg_g_quantum[g*QNT_W+:QNT_W];
       end
 
-      wire ptr_en = s3_commit & s3_q_move_reg & (g_write_index == g);
+      wire ptr_en = q_step & s3_q_move_reg & (g_write_index == g);
 
       always @(posedge clk) begin
         if (!rst_n) ptr_reg <= {SLOT_W{1'b0}};

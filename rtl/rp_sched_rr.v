@@ -61,22 +61,32 @@ module rp_sched_rr #(
     end
   endgenerate
 
-  wire    [WIDTH-1:0] upper_first = upper & ~upper_below;
-  wire    [WIDTH-1:0] mask_first = mask & ~mask_below;
+  wire    [  WIDTH-1:0] upper_first = upper & ~upper_below;
+  wire    [  WIDTH-1:0] mask_first = mask & ~mask_below;
 
   // ==========================================================================
   // Grant and its index
   // ==========================================================================
-  reg     [WIDTH-1:0] bit_set;
-  integer             b;
-  integer             k;
+  // Both halves are encoded before the wrap select, so the select drives the
+  // index bits and not every entry.
+  reg     [  WIDTH-1:0] upper_bit;
+  reg     [  WIDTH-1:0] mask_bit;
+  reg     [INDEX_W-1:0] upper_index;
+  reg     [INDEX_W-1:0] mask_index;
+  integer               b;
+  integer               k;
 
   always @* begin
-    grant = wrap ? mask_first : upper_first;
     for (b = 0; b < INDEX_W; b = b + 1) begin
-      for (k = 0; k < WIDTH; k = k + 1) bit_set[k] = grant[k] & k[b];
-      index[b] = |bit_set;
+      for (k = 0; k < WIDTH; k = k + 1) begin
+        upper_bit[k] = upper_first[k] & k[b];
+        mask_bit[k]  = mask_first[k] & k[b];
+      end
+      upper_index[b] = |upper_bit;
+      mask_index[b]  = |mask_bit;
     end
+    grant = wrap ? mask_first : upper_first;
+    index = wrap ? mask_index : upper_index;
   end
 
 endmodule

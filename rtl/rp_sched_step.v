@@ -109,6 +109,9 @@ module rp_sched_step #(
   // ==========================================================================
   // A queue or group in flight with a positive deficit keeps the pointer, so a
   // step that lands on one moves the pointer there and picks nothing.
+  // A fill and a pick share one step. The pick is dropped in the next stage if
+  // the quantum does not bring the deficit above zero, to keep one pick per
+  // cycle through every round boundary.
   always @* begin
     step_nc     = q_elig[NC_QUEUE];
     step_pick   = 1'b0;
@@ -123,14 +126,13 @@ module rp_sched_step #(
     if (!step_nc && g_found) begin
       step_g_move = !g_stay;
       step_wrap   = !g_stay & g_next_wrap;
-      if (!g_stay && !g_pos[g_next]) begin
-        step_g_fill = 1'b1;
-      end else if (grp_stay[g_sel]) begin
+      step_g_fill = !g_stay & !g_pos[g_next];
+      if (grp_stay[g_sel]) begin
         step_pick = 1'b1;
       end else if (!grp_hold[g_sel]) begin
         step_q_move = 1'b1;
         step_slot   = sel_next;
-        step_pick   = grp_next_pos[g_sel] & grp_next_elig[g_sel];
+        step_pick   = grp_next_elig[g_sel];
         step_q_fill = !grp_next_pos[g_sel];
       end
     end

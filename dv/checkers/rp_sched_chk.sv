@@ -121,7 +121,8 @@ module rp_sched_chk #(
   // The step behind a pick saw the status of the cycle before.
   a_nc_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid && pick_local != QID_W'(NC_QUEUE) |-> !q_elig_prev[pick_port*QUEUES_PER_PORT+NC_QUEUE])
+    pick_valid && pick_local != QID_W'(NC_QUEUE) |->
+      !q_elig_prev[pick_port*QUEUES_PER_PORT+NC_QUEUE])
   else $error("rp_sched: DRR pick on port %0d while network control was eligible", pick_port);
 
   // ==========================================================================
@@ -133,7 +134,7 @@ module rp_sched_chk #(
 
   // A step commits two cycles after its evaluation and shows one cycle later,
   // so without one the DRR state holds, apart from clearing the positive
-  // deficit of an empty queue.
+  // deficit of an empty queue or group. A negative deficit is never cleared.
   logic                    eval_d1;
   logic                    eval_d2;
   logic                    eval_d3;
@@ -191,21 +192,37 @@ module rp_sched_chk #(
 
       a_deficit_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !eval_d3 |-> deficit == deficit_prev || (deficit == 0 && !nonempty_prev))
+        !eval_d3 |-> deficit == deficit_prev ||
+                     (deficit == 0 && deficit_prev > 0 && !nonempty_prev))
       else $error("rp_sched: deficit of queue %0d changed without an evaluation", q);
 
       a_empty_clear :
       assert property (@(posedge clk) disable iff (!rst_n)
         !nonempty_prev && deficit_prev > 0 && !eval_d3 |-> deficit == 0)
       else $error("rp_sched: queue %0d kept a positive deficit while empty", q);
+
+      // A quantum that lifts the deficit above zero is spent in the same step,
+      // so a round boundary costs no decision.
+      a_fill_picks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        eval_d3 && deficit > deficit_prev && deficit > 0 |-> pick_prev && pick_queue_prev == q)
+      else $error("rp_sched: queue %0d was given a quantum without a pick", q);
     end
   end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam FIRST = (g % CLASS_GROUPS) * QUEUES_PER_GRP;
+    localparam DRR_QUEUES = (FIRST + QUEUES_PER_GRP > NC_QUEUE) ? NC_QUEUE - FIRST : QUEUES_PER_GRP;
+    localparam BASE = (g / CLASS_GROUPS) * QUEUES_PER_PORT + FIRST;
+
     wire signed  [DEF_W-1:0] deficit = g_deficit[g*DEF_W+:DEF_W];
     logic signed [DEF_W-1:0] deficit_prev;
+    logic                    backlog_prev;
 
-    always_ff @(posedge clk) deficit_prev <= deficit;
+    always_ff @(posedge clk) begin
+      deficit_prev <= deficit;
+      backlog_prev <= |q_nonempty[BASE+:DRR_QUEUES];
+    end
 
     a_group_low :
     assert property (@(posedge clk) disable iff (!rst_n) deficit > -MAX_LEN)
@@ -217,7 +234,7 @@ module rp_sched_chk #(
 
     a_group_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !eval_d3 |-> deficit == deficit_prev || deficit == 0)
+      !eval_d3 |-> deficit == deficit_prev || (deficit == 0 && deficit_prev > 0 && !backlog_prev))
     else $error("rp_sched: deficit of group %0d changed without an evaluation", g);
   end
 
