@@ -122,7 +122,7 @@ def main():
         code, seconds, output = run_tests.run_command(
             run_tests.command_for(tests[name], args.sim), ".", log_path, args.timeout)
         if run_tests.judge(code, output, args.timeout) is None:
-            limits[name] = min(args.timeout, max(60.0, 10.0 * seconds))
+            limits[name] = min(args.timeout, max(300.0, 20.0 * seconds))
 
     runnable = []
     for row in rows:

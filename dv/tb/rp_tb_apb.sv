@@ -63,6 +63,24 @@ module rp_tb_apb (
     n_access++;
   endtask
 
+  // Setup phase and the first access cycle, left open for a reset to cut
+  task automatic open_write(input logic [15:0] addr, input logic [31:0] data);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= 4'hf;
+    pprot   <= 3'b000;
+    @(posedge clk);
+    penable <= 1'b1;
+  endtask
+
+  task automatic abandon();
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     bit err, timeout;
@@ -83,7 +101,7 @@ module rp_tb_apb (
     logic [31:0] data;
     read(addr, data);
     if ((data & mask) !== (expected & mask))
-      tb_error($sformatf("APB read %h gave %h, expected %h (mask %h)", addr, data, expected, mask));
+      tb_error($sformatf("APB read %h gave %h, expected %h, mask %h", addr, data, expected, mask));
   endtask
 
   task automatic expect_error(input bit write, input logic [15:0] addr);

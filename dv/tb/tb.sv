@@ -46,11 +46,14 @@ module tb;
   // ==========================================================================
   localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_SIZES = 16'h0004;
+  localparam bit [15:0] REG_SHARED_SIZE = 16'h0014;
   localparam bit [15:0] REG_APPLY = 16'h0038;
   localparam bit [15:0] REG_MALFORMED_DROPS = 16'h0040;
   localparam bit [15:0] REG_LOSSLESS_DROPS = 16'h0044;
   localparam bit [15:0] REG_SHARED_USED = 16'h0050;
   localparam bit [15:0] REG_FREE_CELLS = 16'h0054;
+  localparam bit [15:0] REG_PROFILE = 16'h0080;
+  localparam bit [15:0] REG_PG_PROFILE = 16'h0400;
   localparam bit [15:0] REG_G_QUANTUM_SHADOW = 16'h0800;
   localparam bit [15:0] REG_Q_QUANTUM_SHADOW = 16'h1000;
   localparam bit [15:0] REG_UNMAPPED = 16'h0008;
@@ -238,6 +241,13 @@ module tb;
   bit     expect_first_enq;
   bit     first_enq_seen;
 
+  // Drop beats and reuse of released pointers
+  longint drop_beats;
+  bit     reuse_watch;
+  longint reuse_grants;
+  longint reuse_next_cycle;
+  longint reuse_gap_min = -1;
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -267,10 +277,72 @@ module tb;
 
       if (m_grant_valid && m_grant_ready) begin
         n_grant_hs++;
+        if (m_grant_drop) drop_beats++;
+        if (reuse_watch && !m_grant_drop) begin
+          automatic int granted = int'(m_grant_cell);
+          automatic longint freed = model.ptr_free_t[granted];
+          if (freed >= 0) begin
+            reuse_grants++;
+            if (cycle - freed == 1) reuse_next_cycle++;
+            if (reuse_gap_min < 0 || cycle - freed < reuse_gap_min) reuse_gap_min = cycle - freed;
+          end
+        end
         model.on_grant(cycle, int'(m_grant_cell), m_grant_first, m_grant_last, m_grant_drop);
       end
     end
   end
+
+  // Departures of one egress port, packet by packet
+  int     watch_port = -1;
+  int     watch_queue          [              $];
+  int     watch_len            [              $];
+  longint watch_starts         [QUEUES_PER_PORT];
+  int     watch_run_queue = -1;
+  longint watch_run_bytes;
+  int     watch_pkt_bytes;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_port >= 0 && m_deq_valid && m_deq_ready && m_deq_port == watch_port) begin
+      if (m_deq_first) begin
+        watch_starts[m_deq_queue]++;
+        if (m_deq_queue != watch_run_queue) begin
+          watch_run_queue = m_deq_queue;
+          watch_run_bytes = 0;
+        end
+      end
+      watch_run_bytes += m_deq_bytes;
+      watch_pkt_bytes += m_deq_bytes;
+      if (m_deq_last) begin
+        watch_queue.push_back(m_deq_queue);
+        watch_len.push_back(watch_pkt_bytes);
+        watch_pkt_bytes = 0;
+      end
+    end
+  end
+
+  // Over every window of departures first to last, the largest distance of
+  // queue qa's bytes from half the bytes of qa and qb, and qa's longest run
+  function automatic void window_share(int first, int last, int qa, int qb, output longint excess,
+                                       output longint run_max);
+    longint diff = 0;
+    longint diff_min = 0;
+    longint diff_max = 0;
+    longint run = 0;
+    run_max = 0;
+    for (int i = first; i <= last && i < watch_queue.size(); i++) begin
+      if (watch_queue[i] == qa) begin
+        diff += watch_len[i];
+        run += watch_len[i];
+      end else if (watch_queue[i] == qb) begin
+        diff -= watch_len[i];
+        run = 0;
+      end
+      if (run > run_max) run_max = run;
+      if (diff > diff_max) diff_max = diff;
+      if (diff < diff_min) diff_min = diff;
+    end
+    excess = (diff_max - diff_min) / 2;
+  endfunction
 
   // ==========================================================================
   // Configuration and setup
@@ -397,7 +469,7 @@ module tb;
     u_apb.expect_error(1'b0, REG_UNMAPPED);
     u_apb.expect_error(1'b1, REG_ID);
     wait_drained(50000);
-    if (model.n_admitted != 10) tb_error($sformatf("%0d of 10 packets admitted", model.n_admitted));
+    if (model.n_admitted != 10) tb_error($sformatf("%0d of 10 admitted", model.n_admitted));
     u_apb.expect_read(REG_SHARED_USED, 0);
     u_apb.expect_read(REG_FREE_CELLS, NUM_CELLS);
   endtask
@@ -647,7 +719,7 @@ module tb;
     if (!first_enq_seen) tb_error("no request accepted in the first cycle after reset");
     if (timeout) tb_error("APB read in the first cycle after reset timed out");
     else if (err || value != ID_VALUE)
-      tb_error($sformatf("APB read in the first cycle after reset gave %h, error %0b", value, err));
+      tb_error($sformatf("APB read in the first cycle after reset: %h, error %0b", value, err));
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       gen_limit[p] = 100;
@@ -672,7 +744,7 @@ module tb;
     int target = 0;
     int span = QUEUES_PER_PORT - 1;
 
-    for (int q = 0; q < QUEUES_PER_PORT; q++) queue_quanta[q] = 9216 * (1 + q % 3) + 1500 * (q % 2);
+    foreach (queue_quanta[q]) queue_quanta[q] = 9216 * (1 + q % 3) + 1500 * (q % 2);
     for (int g = 0; g < CLASS_GROUPS; g++) group_quanta[g] = 9216 * (1 + g % 3);
     program_quanta(target, queue_quanta, group_quanta);
     model.set_quanta(target, queue_quanta, group_quanta);
@@ -686,8 +758,8 @@ module tb;
       gen_dest[p]       = target;
       gen_queue[p]      = 0;
       gen_queue_span[p] = span;
-      gen_keep[p]       = 6;
-      gen_depth         = 1;
+      gen_keep[p]       = 12;
+      gen_depth         = 3;
     end
     wait_cycles(20000);
     model.clear_shares();
@@ -737,6 +809,422 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Directed corner cases
+  // ==========================================================================
+  localparam int SHARE_BOUND = 9216 + 9216;
+
+  task automatic poll_until(input logic [15:0] addr, input int expected, input longint max_cycles,
+                            output logic [31:0] value);
+    longint start = cycle;
+    do begin
+      wait_cycles(50);
+      u_apb.read(addr, value);
+    end while (value != expected && cycle - start < max_cycles);
+  endtask
+
+  task automatic set_shared_size(int cells);
+    u_apb.write(REG_SHARED_SIZE, cells);
+    model.cfg_shared_size = cells;
+  endtask
+
+  task automatic set_profile_min(int profile, int cells);
+    u_apb.write(REG_PROFILE + 16'(profile * 16), cells);
+    model.cfg_prof_min[profile] = cells;
+  endtask
+
+  task automatic expect_idle_buffer(string name);
+    logic [31:0] shared_used, free_cells;
+    u_apb.read(REG_SHARED_USED, shared_used);
+    u_apb.read(REG_FREE_CELLS, free_cells);
+    $display("%s: after drain SHARED_USED %0d, FREE_CELLS %0d", name, shared_used, free_cells);
+    if (shared_used != 0) tb_error($sformatf("SHARED_USED %0d after drain", shared_used));
+    if (free_cells != NUM_CELLS) tb_error($sformatf("FREE_CELLS %0d after drain", free_cells));
+  endtask
+
+  // Lossless queue paused part way through each of its turns
+  task automatic test_short_pauses();
+    int     port = 0;
+    int     peer_q = 2;
+    int     lossless_q = 3;
+    int     pause_bit = port * 8 + model.cfg_prio_map[lossless_q];
+    int     turns = 0;
+    int     first;
+    int     runs = 0;
+    longint run_bytes = 0;
+    bit     paused = 0;
+    longint start;
+    longint excess;
+    longint run_max;
+
+    watchdog_limit = cycle + 600000;
+
+    set_mac_line_rates(4);
+    for (int k = 0; k < 2; k++) begin
+      gen_on[1+k]        = 1;
+      gen_rate[1+k]      = -1;
+      gen_len[1+k]       = 1500;
+      gen_dest_mode[1+k] = DEST_FIXED;
+      gen_dest[1+k]      = port;
+      gen_queue[1+k]     = peer_q + k;
+      gen_keep[1+k]      = 4;
+    end
+    watch_port = port;
+
+    start = cycle;
+    while (turns < 40 && cycle - start < 1000000) begin
+      @(posedge clk);
+      if (!paused && watch_run_queue == lossless_q && watch_run_bytes >= 2000) begin
+        pause_rx[pause_bit] <= 1'b1;
+        paused = 1;
+        turns++;
+      end else if (paused && watch_run_queue == peer_q) begin
+        pause_rx[pause_bit] <= 1'b0;
+        paused = 0;
+      end
+    end
+    pause_rx[pause_bit] <= 1'b0;
+    first = watch_queue.size();
+    for (int i = 0; i < first; i++) begin
+      if (watch_queue[i] != lossless_q) continue;
+      if (i == 0 || watch_queue[i-1] != lossless_q) runs++;
+      run_bytes += watch_len[i];
+    end
+    $display("short_pauses: %0d turns of queue %0d paused by cycle %0d, %0d bytes per turn", turns,
+             lossless_q, cycle, run_bytes / ((runs > 0) ? runs : 1));
+    if (turns < 40) tb_error($sformatf("only %0d of 40 turns were paused", turns));
+
+    wait_cycles(60000);
+    window_share(first, watch_queue.size() - 1, lossless_q, peer_q, excess, run_max);
+    $display("short_pauses: %0d packets after the pauses, worst window %0d bytes off half share",
+             watch_queue.size() - first, excess);
+    $display("short_pauses: longest run of queue %0d %0d bytes, bound %0d", lossless_q, run_max,
+             SHARE_BOUND);
+    if (watch_queue.size() - first < 100) tb_error("too few packets after the pauses");
+    if (excess > SHARE_BOUND) tb_error($sformatf("queue share off by %0d bytes", excess));
+    if (run_max > SHARE_BOUND)
+      tb_error($sformatf("queue %0d held the pointer for %0d bytes", lossless_q, run_max));
+    stop_generators();
+    wait_drained(500000);
+  endtask
+
+  // Network control that fits its minimum while the shared pool is full
+  task automatic test_nc_full_pool();
+    int            egress = 5;
+    int            nc_src = 12;
+    int            nc_dst = 9;
+    int            pool = 1024;
+    longint        drops_before;
+    longint        start;
+    logic   [31:0] value;
+    bit            xoff_any;
+
+    watchdog_limit = cycle + 400000;
+
+    set_shared_size(pool);
+    set_mac_line_rates(1);
+    mac_rate[egress] = 0;
+    for (int p = 0; p < 8; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = -1;
+      gen_len[p]       = 256;
+      gen_prio[p]      = 3;
+      gen_dest_mode[p] = DEST_FIXED;
+      gen_dest[p]      = egress;
+      gen_queue[p]     = 3;
+    end
+    poll_until(REG_SHARED_USED, pool, 200000, value);
+    wait_cycles(500);
+    u_apb.read(REG_SHARED_USED, value);
+    for (int p = 0; p < 8; p++) xoff_any |= xoff_tx[p*8+3];
+    $display("nc_full_pool: SHARED_USED %0d of %0d, lossless XOFF %0b", value, pool, xoff_any);
+    if (value != pool) tb_error($sformatf("shared pool reached only %0d of %0d", value, pool));
+
+    drops_before = drop_beats;
+    watch_port   = nc_dst;
+    push_raw(256, nc_src, 7, 32'd1 << nc_dst, NC_QUEUE);
+    start = cycle;
+    while (watch_queue.size() == 0 && cycle - start < 20000) @(posedge clk);
+    $display("nc_full_pool: network control %0s on m_deq after %0d cycles, %0d drop beats",
+             (watch_queue.size() != 0) ? "left" : "did not leave", cycle - start,
+             drop_beats - drops_before);
+    if (drop_beats != drops_before) tb_error("a drop beat while the pool was full");
+    if (watch_queue.size() != 1 || watch_queue[0] != NC_QUEUE || watch_len[0] != 256)
+      tb_error("the network-control packet did not leave on its queue");
+    u_apb.expect_read(REG_SHARED_USED, pool);
+
+    stop_generators();
+    mac_rate[egress] = line_rate(egress);
+    wait_drained(1000000);
+    u_apb.read(REG_LOSSLESS_DROPS, value);
+    $display("nc_full_pool: lossless drops %0d", value);
+    if (value != 0) tb_error($sformatf("%0d lossless drops with headroom to spare", value));
+    expect_idle_buffer("nc_full_pool");
+  endtask
+
+  // Minimum of a group's profile rewritten while the group holds cells
+  task automatic test_min_change();
+    int          src = 4;
+    int          prio = 2;
+    int          egress = 6;
+    int          profile = 2;
+    int          mins        [2][2] = '{'{10, 30}, '{30, 10}};
+    logic [31:0] held;
+    logic [31:0] changed;
+    logic [31:0] later;
+    logic [31:0] pg_value;
+    int          departed;
+    int          held_cells;
+
+    watchdog_limit = cycle + 200000;
+
+    u_apb.read(REG_PG_PROFILE + 16'(src * 4), pg_value);
+    pg_value[2*prio+:2] = 2'(profile);
+    u_apb.write(REG_PG_PROFILE + 16'(src * 4), pg_value);
+    model.cfg_pg_prof[src*8+prio] = profile;
+    set_mac_line_rates(1);
+    watch_port = egress;
+
+    for (int dir = 0; dir < 2; dir++) begin
+      int old_min = mins[dir][0];
+      int new_min = mins[dir][1];
+      set_profile_min(profile, old_min);
+
+      // 16 cells fill the stalled MAC and 30 stay in the buffer
+      mac_rate[egress] = 0;
+      departed = watch_queue.size();
+      for (int i = 0; i < CREDITS + 30; i++) push_raw(200, src, prio, 32'd1 << egress, prio);
+      wait_cycles(1500);
+      held_cells = CREDITS + 30 - (watch_queue.size() - departed);
+      u_apb.read(REG_SHARED_USED, held);
+
+      fork
+        for (int i = 0; i < 5; i++) push_raw(200, src, prio, 32'd1 << egress, prio);
+        set_profile_min(profile, new_min);
+      join
+      wait_cycles(300);
+      u_apb.read(REG_SHARED_USED, changed);
+      for (int i = 0; i < 5; i++) push_raw(200, src, prio, 32'd1 << egress, prio);
+      wait_cycles(300);
+      u_apb.read(REG_SHARED_USED, later);
+      $display("min_change: minimum %0d to %0d, %0d cells held, SHARED_USED %0d, then %0d, %0d",
+               old_min, new_min, held_cells, held, changed, later);
+      if (held_cells != 30) tb_error($sformatf("%0d cells held instead of 30", held_cells));
+
+      // Expected from the stored counts
+      if (old_min < new_min) begin
+        if (held != 30 - old_min) tb_error($sformatf("SHARED_USED %0d with 30 cells held", held));
+        if (changed < held || changed > held + 5)
+          tb_error($sformatf("SHARED_USED %0d after the change", changed));
+        if (later != changed)
+          tb_error($sformatf("SHARED_USED %0d after arrivals within the minimum", later));
+      end else begin
+        if (held != 0) tb_error($sformatf("SHARED_USED %0d with 30 cells held", held));
+        if (changed != 5) tb_error($sformatf("SHARED_USED %0d after the change", changed));
+        if (later != 10) tb_error($sformatf("SHARED_USED %0d after 5 more arrivals", later));
+      end
+
+      mac_rate[egress] = line_rate(egress);
+      wait_drained(200000);
+      expect_idle_buffer("min_change");
+
+      // Wait for the MAC FIFO to empty and return every credit before the next stall
+      wait_cycles(3000);
+    end
+  endtask
+
+  // Intermittent queue against a backlogged peer with 9,000-byte frames
+  task automatic test_neg_deficit();
+    int     port = 0;
+    int     frame = 9000;
+    int     feeds = 0;
+    int     pushed = 0;
+    longint seen = 0;
+    int     first = -1;
+    int     last = -1;
+    longint start;
+    longint excess;
+    longint run_max;
+
+    watchdog_limit = cycle + 400000;
+
+    set_mac_line_rates(4);
+    gen_on[1]        = 1;
+    gen_rate[1]      = -1;
+    gen_len[1]       = frame;
+    gen_dest_mode[1] = DEST_FIXED;
+    gen_dest[1]      = port;
+    gen_queue[1]     = 1;
+    gen_keep[1]      = 3;
+    watch_port       = port;
+    wait_cycles(3000);
+
+    // Two frames arrive whenever queue 0 starts its last frame
+    start = cycle;
+    while (feeds < 12 && cycle - start < 2000000) begin
+      if (seen == pushed) begin
+        push_raw(frame, 2, 0, 32'd1 << port, 0);
+        push_raw(frame, 2, 0, 32'd1 << port, 0);
+        pushed += 2;
+        feeds++;
+      end
+      @(posedge clk);
+      seen = watch_starts[0];
+    end
+    while (watch_queue.size() == 0 || watch_starts[0] < pushed) begin
+      if (cycle - start > 2000000) break;
+      @(posedge clk);
+    end
+    wait_cycles(4000);
+    gen_on[1] = 0;
+
+    for (int i = 0; i < watch_queue.size(); i++) begin
+      if (watch_queue[i] == 0 && first < 0) first = i;
+      if (watch_queue[i] == 0) last = i;
+    end
+    window_share(first, last, 0, 1, excess, run_max);
+    $display("neg_deficit: %0d refills, %0d frames of queue 0, worst window %0d bytes ", feeds,
+             pushed, excess);
+    $display("neg_deficit: from half share (bound %0d), longest run %0d bytes", SHARE_BOUND,
+             run_max);
+    if (feeds < 10) tb_error($sformatf("only %0d refills of queue 0", feeds));
+    if (excess > SHARE_BOUND) tb_error($sformatf("queue 0 share off by %0d bytes", excess));
+    stop_generators();
+    wait_drained(500000);
+  endtask
+
+  // Free list run dry, then one MAC released while grants wait
+  task automatic test_empty_freelist();
+    int            pool = 24576;
+    longint        start;
+    longint        dry_grants;
+    logic   [31:0] value;
+
+    watchdog_limit = cycle + 400000;
+
+    set_shared_size(pool);
+    set_mac_line_rates(1);
+    for (int p = 0; p < 4; p++) mac_rate[p] = 0;
+    for (int p = 0; p < 8; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = -1;
+      gen_len_mode[p]  = LEN_RANDOM;
+      gen_len_max[p]   = 1600;
+      gen_dest_mode[p] = DEST_FIXED;
+      gen_dest[p]      = p % 4;
+      gen_queue[p]     = p % 2;
+    end
+    start = cycle;
+    while (model.in_use < NUM_CELLS && cycle - start < 400000) @(posedge clk);
+    $display("empty_freelist: %0d cells referenced at cycle %0d", model.in_use, cycle);
+    if (model.in_use != NUM_CELLS) tb_error("the buffer did not fill");
+
+    dry_grants = n_grant_hs - drop_beats;
+    wait_cycles(300);
+    u_apb.read(REG_FREE_CELLS, value);
+    dry_grants = n_grant_hs - drop_beats - dry_grants;
+    $display("empty_freelist: FREE_CELLS %0d, %0d grants in 300 cycles, %0d requests waiting",
+             value, dry_grants, model.pend.size() + (model.granting != null));
+    if (value != 0) tb_error($sformatf("FREE_CELLS %0d with the buffer full", value));
+    if (dry_grants != 0) tb_error("cells granted from an empty free list");
+    if (model.pend.size() == 0 && model.granting == null) tb_error("no request waits for a grant");
+
+    reuse_watch = 1;
+    mac_rate[0] = line_rate(0);
+    wait_cycles(5000);
+    reuse_watch = 0;
+    $display("empty_freelist: %0d released pointers granted again, %0d in the next cycle, ",
+             reuse_grants, reuse_next_cycle);
+    $display("empty_freelist: earliest %0d cycles after the m_deq handshake", reuse_gap_min);
+    if (reuse_grants == 0) tb_error("no released pointer was granted");
+    if (reuse_gap_min < 1) tb_error("a pointer was granted in the cycle of its release");
+
+    stop_generators();
+    set_mac_unlimited();
+    wait_drained(200000);
+    expect_idle_buffer("empty_freelist");
+  endtask
+
+  // Reset at three points of traffic, then a request and a read at once
+  task automatic start_random_traffic(int limit);
+    set_mac_line_rates(4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_on[p]        = 1;
+      gen_rate[p]      = line_rate(p) * 4;
+      gen_len_mode[p]  = LEN_MIXED;
+      gen_dest_mode[p] = DEST_RANDOM;
+      gen_random_pq[p] = 1;
+      gen_limit[p]     = limit;
+      gen_count[p]     = 0;
+    end
+  endtask
+
+  task automatic reset_now(string phase);
+    logic [31:0] value;
+    bit err, timeout;
+    $display("reset_each: reset %s at cycle %0d with %0d packets in the model", phase, cycle,
+             model.backlog());
+    rst_n_next <= 1'b0;
+    rst_n      <= 1'b0;
+    stop_generators();
+    wait_cycles(2);
+    u_apb.abandon();
+    reset_models();
+    wait_cycles(3);
+    push_raw(64, 0, 0, 32'd1 << 1, 0);
+    first_enq_seen = 0;
+    rst_n_next <= 1'b1;
+    expect_first_enq = 1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    u_apb.access(1'b0, REG_ID, 32'h0, value, err, timeout);
+    wait_cycles(8);
+    if (!first_enq_seen) tb_error($sformatf("no request accepted after the reset %s", phase));
+    if (timeout || err || value != ID_VALUE)
+      tb_error($sformatf("APB read after the reset %s gave %h, error %0b", phase, value, err));
+    u_apb.expect_read(REG_SHARED_SIZE, model.cfg_shared_size);
+  endtask
+
+  task automatic test_reset_each();
+    longint start;
+    int     burst;
+
+    watchdog_limit = cycle + 400000;
+
+    // In a multi-cell grant
+    start_random_traffic(-1);
+    wait_cycles(2000);
+    start = cycle;
+    do
+      @(posedge clk);
+    while (!(m_grant_valid && m_grant_ready && !m_grant_first && !m_grant_last && !m_grant_drop) &&
+           cycle - start < 100000);
+    if (cycle - start >= 100000) tb_error("no multi-cell grant seen");
+    reset_now("in a multi-cell grant");
+
+    // In a dequeue burst
+    start_random_traffic(-1);
+    wait_cycles(2000);
+    start = cycle;
+    burst = 0;
+    while (burst < 4 && cycle - start < 100000) begin
+      @(posedge clk);
+      burst = (m_deq_valid && m_deq_ready) ? burst + 1 : 0;
+    end
+    if (burst < 4) tb_error("no dequeue burst seen");
+    reset_now("in a dequeue burst");
+
+    // In the access phase of a register write that must not land
+    start_random_traffic(-1);
+    wait_cycles(2000);
+    u_apb.open_write(REG_SHARED_SIZE, 32'd100);
+    reset_now("in an APB write");
+
+    start_random_traffic(60);
+    wait_drained(2000000);
+    expect_idle_buffer("reset_each");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin : main
@@ -766,6 +1254,12 @@ module tb;
       "reset_mid_traffic": test_reset_mid_traffic();
       "fairness":          test_fairness();
       "pause_mid_round":   test_pause_mid_round();
+      "short_pauses":      test_short_pauses();
+      "nc_full_pool":      test_nc_full_pool();
+      "min_change":        test_min_change();
+      "neg_deficit":       test_neg_deficit();
+      "empty_freelist":    test_empty_freelist();
+      "reset_each":        test_reset_each();
       default:             tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -897,11 +897,16 @@ package rp_tm_model_pkg;
         replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port*class_groups+g],
                   cfg_g_quantum[port*class_groups+g]);
         drr_cur_g[port] = g;
-      end else if (drr_gdef_lo[port][g] <= 0) begin
-        // The group may have run out, in which case the pointer wrapped
-        if (drr_gdef_hi[port][g] <= 0) check_group_skips(port, g, g, lo, hi);
-        replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g], g_quantum_known[port*class_groups+g],
-                  cfg_g_quantum[port*class_groups+g]);
+      end else begin
+        // A group that emptied since its last pick lost its positive deficit
+        if (group_possibly_emptied(port, g, pkt) && drr_gdef_lo[port][g] > 0)
+          drr_gdef_lo[port][g] = 0;
+        if (drr_gdef_lo[port][g] <= 0) begin
+          // The group may have run out, in which case the pointer wrapped
+          if (drr_gdef_hi[port][g] <= 0) check_group_skips(port, g, g, lo, hi);
+          replenish(drr_gdef_lo[port][g], drr_gdef_hi[port][g],
+                    g_quantum_known[port*class_groups+g], cfg_g_quantum[port*class_groups+g]);
+        end
       end
       drr_gdef_lo[port][g] -= pkt.len;
       drr_gdef_hi[port][g] -= pkt.len;
@@ -932,11 +937,14 @@ package rp_tm_model_pkg;
         replenish(drr_qdef_lo[base+q], drr_qdef_hi[base+q], q_quantum_known[base+q],
                   cfg_q_quantum[base+q]);
         drr_cur_q[port][g] = q;
-      end else if (drr_qdef_lo[base+q] <= 0) begin
-        if (drr_qdef_hi[base+q] <= 0) check_queue_skips(port, g, q, q, lo, hi);
+      end else begin
+        // A queue that emptied since its last pick lost its positive deficit
         possibly_cleared(base + q, pkt);
-        replenish(drr_qdef_lo[base+q], drr_qdef_hi[base+q], q_quantum_known[base+q],
-                  cfg_q_quantum[base+q]);
+        if (drr_qdef_lo[base+q] <= 0) begin
+          if (drr_qdef_hi[base+q] <= 0) check_queue_skips(port, g, q, q, lo, hi);
+          replenish(drr_qdef_lo[base+q], drr_qdef_hi[base+q], q_quantum_known[base+q],
+                    cfg_q_quantum[base+q]);
+        end
       end
       drr_qdef_lo[base+q] -= pkt.len;
       drr_qdef_hi[base+q] -= pkt.len;
