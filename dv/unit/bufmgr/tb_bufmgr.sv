@@ -27,6 +27,15 @@ module tb_bufmgr #(
   localparam logic [1:0] CELL_ALLOC = 2'd1;
   localparam logic [1:0] CELL_DETACHED = 2'd2;
 
+  localparam int REF_LIMIT = (1 << REFCNT_W) - 1;
+  localparam int MAX_REFS = (NUM_PORTS + 1 < REF_LIMIT) ? NUM_PORTS + 1 : REF_LIMIT;
+  localparam int BURST_REFS = (MAX_REFS < 17) ? MAX_REFS : 17;
+
+  localparam logic [1:0] COPY_IDLE = 2'd0;
+  localparam logic [1:0] COPY_LISTED = 2'd1;
+  localparam logic [1:0] COPY_DETACHED = 2'd2;
+  localparam logic [1:0] COPY_READ = 2'd3;
+
   // ==========================================================================
   // Clock, reset and DUT signals
   // ==========================================================================
@@ -198,20 +207,6 @@ module tb_bufmgr #(
       .stat_free_cells(stat_free_cells)
   );
 
-  // Multicast is not exercised here, so its channels stay idle.
-  assign s_dsc_valid     = 1'b0;
-  assign s_dsc_id        = '0;
-  assign s_dsc_count     = '0;
-  assign s_dsc_len       = '0;
-  assign s_dsc_port      = '0;
-  assign s_dsc_pg        = '0;
-  assign s_rdec_valid    = 1'b0;
-  assign s_rdec_id       = '0;
-  assign m_wcr_ready     = 1'b1;
-  assign m_wcr_rsp_valid = 1'b0;
-  assign m_wcr_rsp_id    = '0;
-  assign m_wcr_rsp_qd    = '0;
-
   // ==========================================================================
   // Transactions
   // ==========================================================================
@@ -246,12 +241,23 @@ module tb_bufmgr #(
     logic [CELL_W-1:0] addr;
   } read_t;
 
+  typedef struct packed {
+    longint            due;
+    logic [COPY_W-1:0] copy;
+    logic [CELL_W-1:0] id;
+    logic [QD_W-1:0]   qd;
+  } copy_read_t;
+
   class packet;
     decision_t              dec;
     logic      [CELL_W-1:0] cells          [$];
     logic      [  QD_W-1:0] qd;
     longint                 settle_cycle;
     int                     pending_writes;
+    int                     refs;
+    bit                     is_copy;
+    int                     copy_index;
+    packet                  parent;
   endclass
 
   // ==========================================================================
@@ -261,34 +267,51 @@ module tb_bufmgr #(
   int                       errors = 0;
   int                       seed;
 
-  logic        [       1:0] cell_state         [NUM_CELLS];
-  logic        [LINK_W-1:0] link_data          [NUM_CELLS];
-  logic        [LINK_W-1:0] link_mask          [NUM_CELLS];
-  int                       state_count        [        3];
+  logic        [       1:0] cell_state         [   NUM_CELLS];
+  logic        [LINK_W-1:0] link_data          [   NUM_CELLS];
+  logic        [LINK_W-1:0] link_mask          [   NUM_CELLS];
+  int                       state_count        [           3];
   int                       next_fresh;
 
-  decision_t                dec_todo           [        $];
-  decision_t                dec_sent           [        $];
+  decision_t                dec_todo           [           $];
+  decision_t                dec_sent           [           $];
   packet                    building;
   int                       beat_index;
-  packet                    pkt_expect         [        $];
-  packet                    done_pkts          [        $];
-  packet                    lists              [    LISTS] [$];
-  bit                       list_frozen        [    LISTS];
-  packet                    parked             [        $];
-  link_write_t              ltw_queue          [        $];
-  packet                    ltw_owner          [        $];
-  read_t                    lpf_reads          [        $];
-  read_t                    lrd_reads          [        $];
-  release_t                 irw_expect         [        $];
-  logic        [CELL_W-1:0] free_queue         [        $];
-  longint                   free_due           [        $];
+  packet                    pkt_expect         [           $];
+  packet                    done_pkts          [           $];
+  packet                    lists              [       LISTS] [$];
+  bit                       list_frozen        [       LISTS];
+  packet                    parked             [           $];
+  link_write_t              ltw_queue          [           $];
+  packet                    ltw_owner          [           $];
+  read_t                    lpf_reads          [           $];
+  read_t                    lrd_reads          [           $];
+  release_t                 irw_expect         [           $];
+  logic        [CELL_W-1:0] free_queue         [           $];
+  longint                   free_due           [           $];
 
   packet                    walk_pkt;
   int                       walk_list;
   int                       walk_index;
   bit                       lrd_from_walk;
   int                       det_list;
+
+  // multicast references
+  bit                       desc_mode;
+  packet                    mc_live            [           $];
+  packet                    dsc_todo           [           $];
+  packet                    rdec_pkts          [           $];
+  longint                   rdec_due           [           $];
+  packet                    rdec_current;
+  copy_read_t               copy_reads         [           $];
+  packet                    copy_read_owner    [           $];
+  int                       copy_pool          [           $];
+  logic        [       1:0] copy_state         [COPY_ENTRIES];
+  packet                    copy_parent        [COPY_ENTRIES];
+  logic        [  QD_W-1:0] copy_succ          [COPY_ENTRIES];
+  int                       open_copies;
+  bit                       wcr_stalled;
+  logic        [COPY_W-1:0] wcr_stalled_copy;
 
   // knobs, written by the sequence on the falling edge
   bit                       gen_enable;
@@ -305,6 +328,14 @@ module tb_bufmgr #(
   int                       lpf_pct;
   int                       stress_bank;
   bit                       trickle_mode;
+  int                       mc_pct;
+  int                       mc_refs;
+  int                       copy_pct;
+  int                       dsc_gap_pct;
+  int                       rdec_gap_pct;
+  bit                       rdec_burst_mode;
+  int                       wcr_ready_pct;
+  int                       det_zero_pct;
 
   // measurements
   int                       grants_total;
@@ -323,6 +354,25 @@ module tb_bufmgr #(
   longint                   first_burst_grant;
   longint                   last_burst_grant;
   int                       burst_grants;
+  int                       mc_total;
+  int                       mc_released;
+  int                       mc_discarded;
+  int                       rdec_total;
+  int                       rdec_switches;
+  int                       rdec_run;
+  int                       max_rdec_run;
+  longint                   last_rdec_cycle;
+  logic        [CELL_W-1:0] last_rdec_id;
+  packet                    last_rdec_pkt;
+  int                       copies_made;
+  int                       copies_consumed;
+  int                       copies_detached;
+  int                       copies_lost;
+  int                       copies_lost_unread;
+  int                       wcr_total;
+  int                       wcfree_total;
+  int                       zero_dets;
+  int                       walker_releases;
 
   // free-while-dry tracking
   bit                       dry_pending;
@@ -438,7 +488,81 @@ module tb_bufmgr #(
     return dec_todo.size() != 0 || dec_sent.size() != 0 || s_dec_valid || pkt_expect.size() != 0
         || done_pkts.size() != 0 || ltw_queue.size() != 0 || s_ltw_valid || s_det_valid
         || s_lpf_valid || s_lrd_valid || lpf_reads.size() != 0 || lrd_reads.size() != 0
-        || free_queue.size() != 0 || irw_expect.size() != 0 || walk_pkt != null;
+        || free_queue.size() != 0 || irw_expect.size() != 0 || walk_pkt != null
+        || dsc_todo.size() != 0 || s_dsc_valid || rdec_pkts.size() != 0 || s_rdec_valid
+        || copy_reads.size() != 0 || open_copies != 0;
+  endfunction
+
+  // ==========================================================================
+  // Multicast references
+  // ==========================================================================
+  function automatic packet make_copy(packet parent);
+    packet entry;
+    int    index;
+    index                     = copy_pool.pop_front();
+    entry                     = new();
+    entry.dec                 = parent.dec;
+    entry.is_copy             = 1'b1;
+    entry.copy_index          = index;
+    entry.parent              = parent;
+    entry.settle_cycle        = cycle;
+    entry.qd                  = make_qd(parent.dec, '0);
+    entry.qd[QD_MARK_BIT]     = chance(50);
+    entry.qd[QD_ID_LSB+:ID_W] = ID_W'(index);
+    entry.qd[QD_COPY_BIT]     = 1'b1;
+    copy_state[index]         = COPY_LISTED;
+    copy_parent[index]        = parent;
+    // The successor stays junk until an entry is appended behind the copy.
+    copy_succ[index]          = QD_W'({$urandom, $urandom});
+    copies_made++;
+    return entry;
+  endfunction
+
+  function automatic void release_packet(packet pkt);
+    release_t rel;
+    rel.port  = pkt.dec.port;
+    rel.pg    = pkt.dec.pg;
+    rel.cells = pkt.dec.ncells;
+    irw_expect.push_back(rel);
+    foreach (pkt.cells[c]) begin
+      if (cell_state[pkt.cells[c]] != CELL_ALLOC)
+        fail($sformatf("multicast cell %0d not allocated at its release", pkt.cells[c]));
+      set_state(pkt.cells[c], CELL_DETACHED);
+      link_mask[pkt.cells[c]] = '0;
+    end
+    foreach (mc_live[i])
+    if (mc_live[i] == pkt) begin
+      mc_live.delete(i);
+      break;
+    end
+    mc_released++;
+  endfunction
+
+  // The stimulus never takes a count below zero, so this only catches testbench faults.
+  function automatic void drop_reference(packet pkt);
+    if (pkt.refs <= 0) begin
+      fail($sformatf("testbench dropped a reference of released packet %0d", pkt.cells[0]));
+      return;
+    end
+    pkt.refs--;
+    if (pkt.refs == 0) release_packet(pkt);
+  endfunction
+
+  function automatic void add_decrement(packet pkt, longint due);
+    rdec_pkts.push_back(pkt);
+    rdec_due.push_back(due);
+  endfunction
+
+  function automatic int pick_decrement();
+    int ready[$];
+    foreach (rdec_pkts[i]) if (rdec_due[i] <= cycle) ready.push_back(i);
+    if (ready.size() == 0) return -1;
+    if (rdec_burst_mode) begin
+      foreach (ready[i]) if (rdec_pkts[ready[i]] == rdec_current) return ready[i];
+      return ready[0];
+    end
+    if (chance(rdec_gap_pct)) return -1;
+    return ready[rnd(ready.size())];
   endfunction
 
   // ==========================================================================
@@ -475,6 +599,28 @@ module tb_bufmgr #(
     dry_pending   = 1'b0;
     grant_stalled = 1'b0;
     pkt_stalled   = 1'b0;
+
+    mc_discarded += mc_live.size();
+    mc_live.delete();
+    dsc_todo.delete();
+    rdec_pkts.delete();
+    rdec_due.delete();
+    copy_reads.delete();
+    copy_read_owner.delete();
+    copy_pool.delete();
+    for (int i = 0; i < COPY_ENTRIES; i++) begin
+      if (copy_state[i] == COPY_DETACHED || copy_state[i] == COPY_READ) copies_lost++;
+      if (copy_state[i] == COPY_DETACHED) copies_lost_unread++;
+      copy_pool.push_back(i);
+      copy_state[i]  = COPY_IDLE;
+      copy_parent[i] = null;
+    end
+    if (desc_mode) copy_pool.shuffle();
+    rdec_current = null;
+    open_copies = 0;
+    wcr_stalled = 1'b0;
+    last_rdec_cycle = -2;
+    last_rdec_pkt = null;
   endfunction
 
   // ==========================================================================
@@ -488,14 +634,18 @@ module tb_bufmgr #(
     end
 
     if (!rst_n) begin
-      s_dec_valid   <= 1'b0;
-      m_grant_ready <= 1'b0;
-      m_pkt_ready   <= 1'b0;
-      s_ltw_valid   <= 1'b0;
-      s_lpf_valid   <= 1'b0;
-      s_lrd_valid   <= 1'b0;
-      cfree_valid   <= 1'b0;
-      s_det_valid   <= 1'b0;
+      s_dec_valid     <= 1'b0;
+      m_grant_ready   <= 1'b0;
+      m_pkt_ready     <= 1'b0;
+      s_ltw_valid     <= 1'b0;
+      s_lpf_valid     <= 1'b0;
+      s_lrd_valid     <= 1'b0;
+      cfree_valid     <= 1'b0;
+      s_det_valid     <= 1'b0;
+      s_dsc_valid     <= 1'b0;
+      s_rdec_valid    <= 1'b0;
+      m_wcr_ready     <= 1'b0;
+      m_wcr_rsp_valid <= 1'b0;
       clear_model();
     end else begin
       step();
@@ -507,9 +657,10 @@ module tb_bufmgr #(
   always @(posedge clk) begin
     rst_n_q <= rst_n;
     if (!rst_n && !rst_n_q && (m_grant_valid || m_pkt_valid || irw_valid || s_lpf_rsp_valid
-                               || s_lrd_rsp_valid))
+                               || s_lrd_rsp_valid || m_wcr_valid || wcfree_valid))
       fail("output valid while in reset");
-    if (rst_n && (m_wcr_valid || wcfree_valid)) fail("walker copy access without multicast");
+    if (rst_n && !desc_mode && (m_wcr_valid || wcfree_valid))
+      fail("walker copy access without multicast");
   end
 
   task automatic step();
@@ -520,6 +671,11 @@ module tb_bufmgr #(
     bit          hs_lpf;
     bit          hs_lrd;
     bit          hs_det;
+    bit          hs_dsc;
+    bit          hs_rdec;
+    bit          hs_wcr;
+    int          index;
+    copy_read_t  crd;
     read_t       rd;
     release_t    rel;
     link_write_t wr;
@@ -534,6 +690,9 @@ module tb_bufmgr #(
     hs_lpf   = s_lpf_valid && s_lpf_ready;
     hs_lrd   = s_lrd_valid && s_lrd_ready;
     hs_det   = s_det_valid && s_det_ready;
+    hs_dsc   = s_dsc_valid && s_dsc_ready;
+    hs_rdec  = s_rdec_valid && s_rdec_ready;
+    hs_wcr   = m_wcr_valid && m_wcr_ready;
 
     // ------------------------------------------------------------------------
     // Read responses
@@ -601,8 +760,7 @@ module tb_bufmgr #(
             fail($sformatf("cell %0d granted while allocated", m_grant_cell));
           if (int'(m_grant_cell) >= next_fresh) begin
             if (int'(m_grant_cell) != next_fresh)
-              fail($sformatf("never-used cell %0d granted before cell %0d", m_grant_cell, next_fresh
-                   ));
+              fail($sformatf("never-used cell %0d granted before %0d", m_grant_cell, next_fresh));
             next_fresh = int'(m_grant_cell) + 1;
           end
           if (dry_pending) begin
@@ -670,7 +828,79 @@ module tb_bufmgr #(
       end
       pkt.settle_cycle = cycle + SETTLE_CYCLES;
       if (park_mode && pkt.cells.size() == 1) parked.push_back(pkt);
-      else done_pkts.push_back(pkt);
+      else if (desc_mode && chance(mc_pct)) begin
+        pkt.refs = (mc_refs != 0) ? mc_refs : 2 + rnd(MAX_REFS - 1);
+        mc_live.push_back(pkt);
+        dsc_todo.push_back(pkt);
+        mc_total++;
+      end else done_pkts.push_back(pkt);
+    end
+
+    // ------------------------------------------------------------------------
+    // Descriptor writes and count decrements
+    // ------------------------------------------------------------------------
+    if (hs_dsc) begin
+      pkt = dsc_todo.pop_front();
+      if (s_dsc_id != pkt.cells[0]) fail("descriptor write changed under backpressure");
+      for (int r = 0; r < pkt.refs; r++) begin
+        if (copy_pool.size() != 0 && chance(copy_pct)) done_pkts.push_back(make_copy(pkt));
+        else add_decrement(pkt, rdec_burst_mode ? cycle : cycle + longint'(rnd(40)));
+      end
+    end
+
+    if (hs_rdec) begin
+      rdec_total++;
+      if (last_rdec_cycle == cycle - 1 && last_rdec_id == s_rdec_id) rdec_run++;
+      else rdec_run = 1;
+      if (rdec_run > max_rdec_run) max_rdec_run = rdec_run;
+      if (last_rdec_pkt != null && last_rdec_pkt != rdec_current && last_rdec_pkt.refs > 0)
+        rdec_switches++;
+      last_rdec_cycle = cycle;
+      last_rdec_id    = s_rdec_id;
+      last_rdec_pkt   = rdec_current;
+      drop_reference(rdec_current);
+    end
+
+    // ------------------------------------------------------------------------
+    // Walker copy reads and copy frees
+    // ------------------------------------------------------------------------
+    if (copy_reads.size() != 0 && copy_reads[0].due == cycle) begin
+      void'(copy_reads.pop_front());
+      pkt = copy_read_owner.pop_front();
+      if (pkt.refs == 1) walker_releases++;
+      drop_reference(pkt);
+    end
+
+    if (wcr_stalled && (!m_wcr_valid || m_wcr_copy != wcr_stalled_copy))
+      fail("walker copy read changed before it was taken");
+    wcr_stalled      = m_wcr_valid && !m_wcr_ready;
+    wcr_stalled_copy = m_wcr_copy;
+
+    if (hs_wcr) begin
+      wcr_total++;
+      if (copy_state[m_wcr_copy] != COPY_DETACHED)
+        fail($sformatf("walker read copy %0d in state %0d", m_wcr_copy, copy_state[m_wcr_copy]));
+      else begin
+        copy_state[m_wcr_copy] = COPY_READ;
+        crd.due                = cycle + `RP_COPY_RD_LAT;
+        crd.copy               = m_wcr_copy;
+        crd.id                 = copy_parent[m_wcr_copy].cells[0];
+        crd.qd                 = copy_succ[m_wcr_copy];
+        copy_reads.push_back(crd);
+        copy_read_owner.push_back(copy_parent[m_wcr_copy]);
+      end
+    end
+
+    if (wcfree_valid) begin
+      wcfree_total++;
+      if (copy_state[wcfree_copy] != COPY_READ)
+        fail($sformatf(
+             "copy %0d freed by the walker in state %0d", wcfree_copy, copy_state[wcfree_copy]));
+      else begin
+        copy_state[wcfree_copy] = COPY_IDLE;
+        copy_pool.push_back(int'(wcfree_copy));
+        open_copies--;
+      end
     end
 
     // ------------------------------------------------------------------------
@@ -679,7 +909,20 @@ module tb_bufmgr #(
     if (irw_valid) begin
       irw_total++;
       if (irw_expect.size() == 0) fail("walker release with no detached packet");
-      else begin
+      else if (desc_mode) begin
+        // Multicast releases and list walks may finish in any order.
+        index = -1;
+        foreach (irw_expect[i])
+        if (index < 0 && irw_expect[i] == {irw_port, irw_pg, irw_cells}) index = i;
+        if (index < 0)
+          fail($sformatf(
+               "walker release port %0d pg %0d cells %0d matches no expected release",
+               irw_port,
+               irw_pg,
+               irw_cells
+               ));
+        else irw_expect.delete(index);
+      end else begin
         rel = irw_expect.pop_front();
         if (irw_port != rel.port || irw_pg != rel.pg || irw_cells != rel.cells)
           fail($sformatf(
@@ -719,11 +962,20 @@ module tb_bufmgr #(
       end
     end
 
-    if (hs_det) begin
+    if (hs_det && det_list < 0) begin
+      det_total++;
+      zero_dets++;
+    end else if (hs_det) begin
       det_total++;
       list = det_list;
       for (int i = 0; i < lists[list].size(); i++) begin
-        pkt       = lists[list][i];
+        pkt = lists[list][i];
+        if (pkt.is_copy) begin
+          copy_state[pkt.copy_index] = COPY_DETACHED;
+          open_copies++;
+          copies_detached++;
+          continue;
+        end
         rel.port  = pkt.dec.port;
         rel.pg    = pkt.dec.pg;
         rel.cells = pkt.dec.ncells;
@@ -762,6 +1014,48 @@ module tb_bufmgr #(
     m_pkt_ready   <= chance(pkt_ready_pct);
 
     // ------------------------------------------------------------------------
+    // Drive descriptors, decrements and copy read responses
+    // ------------------------------------------------------------------------
+    if (desc_mode) begin
+      if (!s_dsc_valid || hs_dsc) begin
+        if (dsc_todo.size() != 0 && !chance(dsc_gap_pct)) begin
+          pkt = dsc_todo[0];
+          s_dsc_valid <= 1'b1;
+          s_dsc_id    <= pkt.cells[0];
+          s_dsc_count <= REFCNT_W'(pkt.refs);
+          s_dsc_len   <= pkt.dec.len;
+          s_dsc_port  <= pkt.dec.port;
+          s_dsc_pg    <= pkt.dec.pg;
+        end else s_dsc_valid <= 1'b0;
+      end
+
+      if (!s_rdec_valid || hs_rdec) begin
+        index = pick_decrement();
+        if (index >= 0) begin
+          rdec_current = rdec_pkts[index];
+          rdec_pkts.delete(index);
+          rdec_due.delete(index);
+          s_rdec_valid <= 1'b1;
+          s_rdec_id    <= rdec_current.cells[0];
+        end else begin
+          s_rdec_valid <= 1'b0;
+          s_rdec_id    <= CELL_W'($urandom);
+        end
+      end
+
+      m_wcr_ready <= chance(wcr_ready_pct);
+      index = (copy_reads.size() != 0 && copy_reads[0].due == cycle + 1) ? 0 : -1;
+      m_wcr_rsp_valid <= index == 0;
+      m_wcr_rsp_id    <= (index == 0) ? copy_reads[0].id : CELL_W'($urandom);
+      m_wcr_rsp_qd    <= (index == 0) ? copy_reads[0].qd : QD_W'({$urandom, $urandom});
+    end else begin
+      s_dsc_valid     <= 1'b0;
+      s_rdec_valid    <= 1'b0;
+      m_wcr_ready     <= 1'b1;
+      m_wcr_rsp_valid <= 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
     // Append completed packets to the lists
     // ------------------------------------------------------------------------
     if (done_pkts.size() != 0 && done_pkts[0].settle_cycle <= cycle) begin
@@ -769,7 +1063,9 @@ module tb_bufmgr #(
       if (!list_frozen[list] && !(walk_pkt != null && walk_list == list
                                   && lists[list].size() == 1)) begin
         pkt = done_pkts.pop_front();
-        if (lists[list].size() != 0) begin
+        if (lists[list].size() != 0 && lists[list][$].is_copy)
+          copy_succ[lists[list][$].copy_index] = pkt.qd;
+        else if (lists[list].size() != 0) begin
           wr.addr = lists[list][$].cells[$];
           wr.qd   = pkt.qd;
           ltw_queue.push_back(wr);
@@ -860,7 +1156,7 @@ module tb_bufmgr #(
         list = rnd(LISTS);
         if (lists[list].size() != 0) pkt = lists[list][rnd(lists[list].size())];
       end
-      if (pkt != null && (park_mode || walk_pkt != pkt)) begin
+      if (pkt != null && !pkt.is_copy && (park_mode || walk_pkt != pkt)) begin
         s_lpf_valid <= 1'b1;
         s_lpf_cell  <= chance(70) ? pkt.cells[$] : pkt.cells[rnd(pkt.cells.size())];
       end else s_lpf_valid <= 1'b0;
@@ -871,7 +1167,12 @@ module tb_bufmgr #(
     // ------------------------------------------------------------------------
     if (!s_det_valid || hs_det) begin
       s_det_valid <= 1'b0;
-      if (chance(det_pct) && !trickle_mode) begin
+      if (desc_mode && chance(det_zero_pct)) begin
+        det_list = -1;
+        s_det_valid <= 1'b1;
+        s_det_qd    <= QD_W'({$urandom, $urandom});
+        s_det_count <= '0;
+      end else if (chance(det_pct) && !trickle_mode) begin
         list = rnd(LISTS);
         if (lists[list].size() != 0 && !(walk_pkt != null && walk_list == list)
             && !list_has_pending(
@@ -896,10 +1197,25 @@ module tb_bufmgr #(
     return candidates[rnd(candidates.size())];
   endfunction
 
+  // A copy that leaves its queue decrements the count on s_rdec and returns to the pool.
+  function automatic void consume_copy(int list);
+    packet entry;
+    entry = lists[list].pop_front();
+    copy_state[entry.copy_index] = COPY_IDLE;
+    copy_pool.push_back(entry.copy_index);
+    add_decrement(entry.parent, cycle);
+    copies_consumed++;
+  endfunction
+
   function automatic void start_walk();
     int start = rnd(LISTS);
     for (int k = 0; k < LISTS; k++) begin
       int l = (start + k) % LISTS;
+      if (lists[l].size() != 0 && !list_frozen[l] && lists[l][0].settle_cycle <= cycle
+          && lists[l][0].is_copy) begin
+        consume_copy(l);
+        return;
+      end
       if (lists[l].size() != 0 && !list_frozen[l] && lists[l][0].settle_cycle <= cycle) begin
         walk_pkt   = lists[l][0];
         walk_list  = l;
@@ -927,6 +1243,14 @@ module tb_bufmgr #(
     lpf_pct         = 0;
     stress_bank     = 0;
     trickle_mode    = 1'b0;
+    mc_pct          = 0;
+    mc_refs         = 0;
+    copy_pct        = 0;
+    dsc_gap_pct     = 0;
+    rdec_gap_pct    = 0;
+    rdec_burst_mode = 1'b0;
+    wcr_ready_pct   = 100;
+    det_zero_pct    = 0;
   endtask
 
   task automatic wait_cycles(int count);
@@ -936,11 +1260,12 @@ module tb_bufmgr #(
   // Drain everything in flight, free the parked cells, then compare counts.
   task automatic quiet_check(string label, bit drain = 1'b0);
     int guard;
-    gen_enable = 1'b0;
-    det_pct    = 0;
-    lpf_pct    = 0;
-    walk_pct   = 100;
-    guard      = 0;
+    gen_enable   = 1'b0;
+    det_pct      = 0;
+    det_zero_pct = 0;
+    lpf_pct      = 0;
+    walk_pct     = 100;
+    guard        = 0;
     while ((dec_todo.size() != 0 || dec_sent.size() != 0 || pkt_expect.size() != 0
             || done_pkts.size() != 0 || s_dec_valid) && guard < 200000) begin
       @(negedge clk);
@@ -948,7 +1273,9 @@ module tb_bufmgr #(
     end
     if (guard >= 200000) fail($sformatf("%s: decisions did not drain", label));
     guard = 0;
-    while (drain && lists_total() != 0 && guard < 200000) begin
+    // Descriptor writes still queued add copies to the lists, so they drain first.
+    while (drain && (lists_total() != 0 || dsc_todo.size() != 0 || s_dsc_valid
+                     || done_pkts.size() != 0) && guard < 200000) begin
       @(negedge clk);
       guard++;
     end
@@ -999,6 +1326,8 @@ module tb_bufmgr #(
            ));
     for (int i = 0; i < NUM_CELLS; i++)
       if (cell_state[i] == CELL_DETACHED) set_state(CELL_W'(i), CELL_FREE);
+    if (drain && mc_live.size() != 0)
+      fail($sformatf("%s: %0d multicast packets still referenced", label, mc_live.size()));
     quiet_checks++;
     consume_enable = 1'b1;
     $display("quiet point %0d (%s) at cycle %0d: %0d cells allocated", quiet_checks, label, cycle,
@@ -1019,7 +1348,7 @@ module tb_bufmgr #(
     gen_single_pct  = 40;
     grant_ready_pct = ready_pct;
     pkt_ready_pct   = ready_pct;
-    det_pct         = 2;
+    det_pct         = desc_mode ? 5 : 2;
     lpf_pct         = 50;
     walk_pct        = 12 + rnd(30);
     wait_cycles(length);
@@ -1044,15 +1373,7 @@ module tb_bufmgr #(
     burst_grants = -1;
   endtask
 
-  initial begin
-    burst_grants    = -1;
-    dry_latency_max = 0;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    idle_knobs();
-    rst_n = 1'b0;
-    wait_cycles(4);
-    rst_n = 1'b1;
-
+  task automatic unicast_sequence();
     // back-to-back single cells from reset
     burst(SMALL ? 16 : 64);
     quiet_check("after first burst", 1'b1);
@@ -1091,7 +1412,7 @@ module tb_bufmgr #(
     ) == 0 && count_state(
         CELL_DETACHED
     ) == 0))
-    @(negedge clk);
+      @(negedge clk);
     gen_enable = 1'b0;
     wait_cycles(20);
     if (stat_free_cells != 0)
@@ -1106,6 +1427,61 @@ module tb_bufmgr #(
     apply_reset(5);
     random_traffic(SMALL ? 2000 : 3000, 80);
     quiet_check("after reset in traffic");
+  endtask
+
+  task automatic multicast_knobs(int round);
+    mc_pct        = 30 + 10 * round;
+    copy_pct      = 20 + 15 * round;
+    dsc_gap_pct   = 20;
+    rdec_gap_pct  = 10 + 15 * round;
+    wcr_ready_pct = 40 + 20 * round;
+    det_zero_pct  = 1;
+  endtask
+
+  // Multicast packets, one burst of back-to-back decrements, then random references.
+  task automatic multicast_sequence();
+    idle_knobs();
+    mc_pct          = 100;
+    mc_refs         = BURST_REFS;
+    rdec_burst_mode = 1'b1;
+    for (int i = 0; i < (SMALL ? 4 : 8); i++) dec_todo.push_back(random_decision(1'b1));
+    quiet_check("back-to-back decrements", 1'b1);
+    if (max_rdec_run < BURST_REFS)
+      fail($sformatf(
+           "longest run of decrements on consecutive cycles %0d, expected %0d",
+           max_rdec_run,
+           BURST_REFS
+           ));
+
+    for (int round = 0; round < 4; round++) begin
+      idle_knobs();
+      multicast_knobs(round);
+      random_traffic(SMALL ? 4000 : 6000, 60 + 10 * round);
+      quiet_check($sformatf("multicast round %0d", round));
+    end
+    quiet_check("multicast drained", 1'b1);
+
+    // reset with references outstanding
+    idle_knobs();
+    multicast_knobs(2);
+    random_traffic(SMALL ? 1500 : 3000, 70);
+    apply_reset(5);
+    random_traffic(SMALL ? 2000 : 3000, 80);
+    quiet_check("multicast after reset", 1'b1);
+  endtask
+
+  initial begin
+    burst_grants    = -1;
+    dry_latency_max = 0;
+    desc_mode       = $test$plusargs("desc");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    idle_knobs();
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+
+    if (desc_mode) multicast_sequence();
+    else unicast_sequence();
 
     // coverage and verdict
     $display("grants %0d drops %0d packets %0d detaches %0d walker releases %0d", grants_total,
@@ -1115,11 +1491,41 @@ module tb_bufmgr #(
     $display("reads that saw a write of the same cycle %0d", same_cycle_new);
     $display("dry releases %0d worst grant latency %0d, quiet checks %0d", dry_releases,
              dry_latency_max, quiet_checks);
-    if (dry_releases == 0) fail("no release met an empty free list");
     if (det_total == 0 || irw_total == 0) fail("no detached list was walked");
     if (lrd_checked == 0 || lpf_checked == 0) fail("no link read was checked");
     if (drops_total == 0) fail("no drop decision was seen");
-    if (bank_stalls == 0) fail("no read was held off by a full write buffer");
+    if (desc_mode) begin
+      $display("multicast packets %0d released %0d decrements %0d (%0d interleaved)", mc_total,
+               mc_released, rdec_total, rdec_switches);
+      $display("longest back-to-back decrement run %0d, last references in detached copies %0d",
+               max_rdec_run, walker_releases);
+      $display("copies made %0d consumed %0d detached %0d read %0d freed %0d, empty detaches %0d",
+               copies_made, copies_consumed, copies_detached, wcr_total, wcfree_total, zero_dets);
+      if (mc_total == 0 || mc_released + mc_discarded != mc_total)
+        fail($sformatf(
+             "%0d of %0d multicast packets released, %0d discarded by reset",
+             mc_released,
+             mc_total,
+             mc_discarded
+             ));
+      if (rdec_switches == 0) fail("no decrements of two packets were interleaved");
+      if (copies_detached == 0 || wcr_total + copies_lost_unread != copies_detached
+          || wcfree_total + copies_lost != copies_detached)
+        fail($sformatf(
+             "walker read %0d and freed %0d of %0d detached copies, %0d and %0d lost in reset",
+             wcr_total,
+             wcfree_total,
+             copies_detached,
+             copies_lost_unread,
+             copies_lost
+             ));
+      if (copies_consumed == 0) fail("no copy left its queue through a decrement");
+      if (walker_releases == 0) fail("no detached copy held the last reference of its packet");
+      if (zero_dets == 0) fail("no empty detached list was sent");
+    end else begin
+      if (dry_releases == 0) fail("no release met an empty free list");
+      if (bank_stalls == 0) fail("no read was held off by a full write buffer");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
