@@ -92,6 +92,7 @@ module rp_sched_drr #(
   ) u_step (
       .q_elig     (q_elig[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
       .q_hold     (q_hold[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+      .q_flight   (q_stoppable[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
       .q_pos      (q_pos[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
       .g_pos      (g_pos[sel_port*CLASS_GROUPS+:CLASS_GROUPS]),
       .g_ptr      (g_ptr[sel_port*GRP_W+:GRP_W]),

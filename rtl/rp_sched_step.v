@@ -9,6 +9,7 @@ module rp_sched_step #(
 ) (
     input  wire [    QUEUES_PER_PORT-1:0] q_elig,
     input  wire [    QUEUES_PER_PORT-1:0] q_hold,
+    input  wire [    QUEUES_PER_PORT-1:0] q_flight,
     input  wire [    QUEUES_PER_PORT-1:0] q_pos,
     input  wire [       CLASS_GROUPS-1:0] g_pos,
     input  wire [              GRP_W-1:0] g_ptr,
@@ -49,8 +50,14 @@ module rp_sched_step #(
 
       wire [QUEUES_PER_GRP-1:0] elig = q_elig[g*QUEUES_PER_GRP+:QUEUES_PER_GRP] & drr_mask;
       wire [QUEUES_PER_GRP-1:0] hold = q_hold[g*QUEUES_PER_GRP+:QUEUES_PER_GRP] & drr_mask;
+      wire [QUEUES_PER_GRP-1:0] flight = q_flight[g*QUEUES_PER_GRP+:QUEUES_PER_GRP] & drr_mask;
       wire [QUEUES_PER_GRP-1:0] pos = q_pos[g*QUEUES_PER_GRP+:QUEUES_PER_GRP];
-      wire [QUEUES_PER_GRP-1:0] cand = elig | hold;
+
+      // An in-flight queue stays backlogged, so the pointer may land on it and
+      // fill it. Leaving it out would refill the other queues of the group, or
+      // end the group's turn, on every step until its head advance. The hold
+      // term is redundant but kept, as the unit synthesizes faster with it.
+      wire [QUEUES_PER_GRP-1:0] cand = elig | hold | flight;
       wire [        SLOT_W-1:0] ptr = q_ptr[g*SLOT_W+:SLOT_W];
       wire [        SLOT_W-1:0] next;
 

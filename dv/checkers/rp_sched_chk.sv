@@ -140,6 +140,8 @@ module rp_sched_chk #(
   logic                    eval_d3;
   logic [$bits(g_ptr)-1:0] g_ptr_prev;
   logic [$bits(q_ptr)-1:0] q_ptr_prev;
+  logic [  NUM_QUEUES-1:0] flight_d1;
+  logic [  NUM_QUEUES-1:0] flight_d2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,6 +158,8 @@ module rp_sched_chk #(
   always_ff @(posedge clk) begin
     g_ptr_prev <= g_ptr;
     q_ptr_prev <= q_ptr;
+    flight_d1  <= q_inflight;
+    flight_d2  <= flight_d1;
   end
 
   a_ptr_hold :
@@ -202,10 +206,13 @@ module rp_sched_chk #(
       else $error("rp_sched: queue %0d kept a positive deficit while empty", q);
 
       // A quantum that lifts the deficit above zero is spent in the same step,
-      // so a round boundary costs no decision.
+      // so a round boundary costs no decision. An in-flight queue cannot be
+      // picked, so it is filled alone in the step after its evaluation and
+      // then keeps the pointer.
       a_fill_picks :
       assert property (@(posedge clk) disable iff (!rst_n)
-        eval_d3 && deficit > deficit_prev && deficit > 0 |-> pick_prev && pick_queue_prev == q)
+        eval_d3 && deficit > deficit_prev && deficit > 0 && !flight_d2[q] |->
+          pick_prev && pick_queue_prev == q)
       else $error("rp_sched: queue %0d was given a quantum without a pick", q);
     end
   end
