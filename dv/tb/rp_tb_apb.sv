@@ -38,15 +38,16 @@ module rp_tb_apb (
   // ==========================================================================
   // Transfers
   // ==========================================================================
-  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                         output logic [31:0] rdata, output bit err, output bit timeout);
+  task automatic access_strobed(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                input bit [3:0] strobe, output logic [31:0] rdata, output bit err,
+                                output bit timeout);
     int wait_cycles = 0;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= write ? wdata : 32'h0;
-    pstrb   <= write ? 4'hf : 4'h0;
+    pstrb   <= write ? strobe : 4'h0;
     pprot   <= 3'b000;
     @(posedge clk);
     penable <= 1'b1;
@@ -61,6 +62,11 @@ module rp_tb_apb (
     psel    <= 1'b0;
     penable <= 1'b0;
     n_access++;
+  endtask
+
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit err, output bit timeout);
+    access_strobed(write, addr, wdata, 4'hf, rdata, err, timeout);
   endtask
 
   // Setup phase and the first access cycle, left open for a reset to cut

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/tb
 -F rtl/rp_tm.f
 -F dv/models/models.f
 dv/checkers/rp_admit_chk.sv
@@ -12,6 +13,7 @@ dv/checkers/rp_csr_chk.sv
 dv/checkers/rp_tm_chk.sv
 dv/tlm/rp_tm_model_pkg.sv
 dv/tb/rp_tb_pkg.sv
+dv/tb/rp_tb_regs_pkg.sv
 dv/tb/rp_tb_ingress.sv
 dv/tb/rp_tb_mac.sv
 dv/tb/rp_tb_apb.sv
