@@ -15,28 +15,28 @@ taken and the test or run that covers each. Test names are those of
    ===  ==================================================================  ========  ====================================================  ======================
    No.  Failing case                                                        Severity  Fix                                                   Covered by
    ===  ==================================================================  ========  ====================================================  ======================
-   1    Two queues at quanta 1:3, the one in flight is skipped and gets     High      A queue in flight with a positive deficit keeps the   fairness
+   1    Two queues at quanta 1:3, the one in flight is skipped and gets     High      A queue in flight with a positive deficit keeps the   top_fairness
         its quantum again, so picks alternate 1:1 and deficits grow                   pointer, and its port takes no DRR pick until the
         until they wrap                                                               head advance. Same at group level.
-   2    Pick, pop, link read and head advance make a 6 to 7 cycle loop      High      Per-queue next QD, prefetched for single-cell and     single_queue
+   2    Pick, pop, link read and head advance make a 6 to 7 cycle loop      High      Per-queue next QD, prefetched for single-cell and     top_single_queue
         per queue, below the 5.16 cycles a 50 GbE port needs                          copy heads, so the pop installs the successor
-   3    A prefetch returns an old word after an append behind a lone head,  High      An append to a queue whose tail is its head loads     append_pick_race
+   3    A prefetch returns an old word after an append behind a lone head,  High      An append to a queue whose tail is its head loads     top_append_pick_race
         and the stale successor loses the appended packet                             the next QD and overrides reads in flight
-   4    An append behind a multi-cell tail overwrites the first cell's      High      The last cell pointer travels with the packet and     multicell_b2b
+   4    An append behind a multi-cell tail overwrites the first cell's      High      The last cell pointer travels with the packet and     top_multicell_b2b
         link word and cuts the tail's chain                                           becomes the tail link address
-   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks; reads first,      bank_conflict,
-        grants or dequeues at 7/8 of a cell per cycle                                 writes drain into free banks                          full_rate
-   6    The shared pool leaks at a minimum crossing (min 16, used 12, a     High      Only the part above the minimum is charged to the     min_crossing
+   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks; reads first,      top_bank_conflict,
+        grants or dequeues at 7/8 of a cell per cycle                                 writes drain into free banks                          top_full_rate
+   6    The shared pool leaks at a minimum crossing (min 16, used 12, a     High      Only the part above the minimum is charged to the     top_min_crossing
         6-cell packet charges 6 and releases 2)                                       pool. Per-group stored counts (second review 4).
-   7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        not built yet
-        the same value, and the packet is never freed                                                                                       (multicast)
+   7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a
+        the same value, and the packet is never freed
    8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         not built yet
         stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        (top-level storm test)
    9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        not built yet
         dropped                                                                       assert XOFF for the sending group                     (multicast)
    10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      not built yet
                                                                                       RAM banks, copy link RAM behind a write buffer        (multicast)
-   11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             fairness
+   11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             top_quantum_rewrite
         queues look idle                                                              backlogged queue, otherwise at the group wrap
    12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    not built yet
         precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         (top-level storm test)
@@ -53,15 +53,16 @@ held for the plan as written.
    ===  ==================================================================  ========  ====================================================  ======================
    No.  Failing case                                                        Severity  Fix                                                   Covered by
    ===  ==================================================================  ========  ====================================================  ======================
-   1    A link read loses its bank to a full write buffer, the fixed        High      Link reads are granted by a handshake and answered    bank_conflict
+   1    A link read loses its bank to a full write buffer, the fixed        High      Link reads are granted by a handshake and answered    top_bank_conflict
         latency returns a wrong successor and the queue's list is lost                two cycles later. A cell is sent and freed only
                                                                                       after its granted read.
-   2    Turns cut short by pause carry a deficit that grows by a quantum    High      A quantum is added only to a zero or negative         pause_mid_round
+   2    Turns cut short by pause carry a deficit that grows by a quantum    High      A quantum is added only to a zero or negative         top_short_pauses
         per turn, then the queue starves its peers for 0.58 ms                        deficit, so an interrupted turn resumes
-   3    A full shared pool drops a one-cell network-control packet whose    High      A packet that fits in its group's unused minimum      min_crossing
+   3    A full shared pool drops a one-cell network-control packet whose    High      A packet that fits in its group's unused minimum      top_nc_full_pool
         group has its minimum unused, because alpha x 0 admits nothing                skips the egress threshold
-   4    A minimum changed under traffic leaves the shared pool charged      High      Each group stores its shared-cell count, and a        min_crossing
+   4    A minimum changed under traffic leaves the shared pool charged      High      Each group stores its shared-cell count, and a        top_min_change
         or releases cells never charged                                               release returns cells from the stored counts
-   5    Clearing a negative deficit when a queue empties lets an            Medium    Only a positive deficit is cleared when a queue or    fairness
+   5    Clearing a negative deficit when a queue empties lets an            Medium    Only a positive deficit is cleared when a queue or    top_neg_deficit
         intermittent queue send twice its share                                       group becomes empty
    ===  ==================================================================  ========  ====================================================  ======================
+

@@ -337,6 +337,8 @@ after the link read that the cell needs has been granted.
    Egress release F     qmgr, admit         valid-only    erf_queue[GQ_W], erf_cells[CNT_W]
    Copy release         mcast, admit        valid-only    cprel_count[1:0]
    Detached list        qmgr, bufmgr        valid/ready   det_qd[QD_W], det_count[CNT_W]
+   Walker copy read     bufmgr, mcast       read, 2       wcr_copy[COPY_W]; response wcr_rsp_id[CELL_W], wcr_rsp_qd[QD_W]
+   Walker copy free     bufmgr, mcast       valid-only    wcfree_copy[COPY_W]
    Queue status         qmgr, sched         level         q_head_valid, q_nonempty, q_inflight, q_head_len
    Flush status         qmgr, pfcwd         level         q_flush_pending
    Port status          deq, sched          level         port_ctx_one, port_ctx_two, port_credit
@@ -349,7 +351,8 @@ after the link read that the cell needs has been granted.
 
 A flush gives one detached list and one egress release for the whole list,
 in the cycle after the list is detached. A detached list with a count of 0 is
-accepted and ignored. A count decrement for a packet must come at least one
+accepted and ignored. The release walker frees a copy entry on the walker copy
+free channel only after its walker copy read has answered. A count decrement for a packet must come at least one
 cycle after the handshake of that packet's descriptor write.
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
