@@ -144,7 +144,8 @@ module rp_deq #(
 
   // Cell word carried from the pick to m_deq: the m_deq fields, then what the
   // frees and releases need after the handshake.
-  localparam CAND_W = CELL_W + QID_W + 1 + 1 + BYTES_W + 1 + 1 + PORT_W + PG_W + NCELL_W + CELL_W + COPY_W;
+  localparam CAND_W = CELL_W + QID_W + 1 + 1 + BYTES_W + 1 + 1 + PORT_W + PG_W + NCELL_W +
+      CELL_W + COPY_W;
   localparam OUT_W = PORT_W + CAND_W;
 
   // ==========================================================================
@@ -501,7 +502,8 @@ module rp_deq #(
   reg [RDEC_CNT_W-1:0] rdec_avail_reg;
   wire rdec_room = (rdec_avail_reg >= RDEC_ROOM);
 
-  wire [ NUM_PORTS-1:0] send_request = cand_ready & credit_nonzero & ~(cand_copy_last & {NUM_PORTS{~rdec_room}});
+  wire [ NUM_PORTS-1:0] send_request = cand_ready & credit_nonzero &
+      ~(cand_copy_last & {NUM_PORTS{~rdec_room}});
   reg [NUM_PORTS-1:0] send_elig_reg;
   reg [NUM_PORTS-1:0] send_last_reg;
   wire send_elig_en = |(send_request ^ send_elig_reg);
@@ -666,7 +668,8 @@ module rp_deq #(
   );
 
   wire rdec_avail_en = pick_copy_last ^ rdec_fire;
-  wire [RDEC_CNT_W-1:0] rdec_avail_next = pick_copy_last ? rdec_avail_reg - 1'b1 : rdec_avail_reg + 1'b1;
+  wire [RDEC_CNT_W-1:0] rdec_avail_next = pick_copy_last ? rdec_avail_reg - 1'b1 :
+      rdec_avail_reg + 1'b1;
 
   always @(posedge clk)
     if (!rst_n) rdec_avail_reg <= RDEC_FULL;

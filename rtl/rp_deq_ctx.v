@@ -99,7 +99,8 @@ module rp_deq_ctx #(
   wire [ID_W-1:0] start_id = start_qd[QD_ID_LSB+:ID_W];
   wire [`RP_LEN_W-1:0] start_len = start_qd[QD_LEN_LSB+:`RP_LEN_W];
   wire start_partial = |start_len[SHIFT-1:0];
-  wire [  NCELL_W-1:0] start_ncells = start_len[`RP_LEN_W-1:SHIFT] + {{(NCELL_W - 1) {1'b0}}, start_partial};
+  wire [  NCELL_W-1:0] start_ncells = start_len[`RP_LEN_W-1:SHIFT] +
+      {{(NCELL_W - 1) {1'b0}}, start_partial};
   wire [BYTES_W-1:0] start_tail = start_partial ? {1'b0, start_len[SHIFT-1:0]} : FULL_BYTES;
 
   // A single-cell unicast packet with no successor to fetch needs no read, so
@@ -170,7 +171,8 @@ module rp_deq_ctx #(
     else if (walk_ok_en) walk_ok_reg <= walk_ok_next;
 
   wire walk_left_en = start | walk_push;
-  wire [NCELL_W-1:0] walk_left_next = start ? (start_direct ? {NCELL_W{1'b0}} : start_ncells) : walk_left_reg - 1'b1;
+  wire [NCELL_W-1:0] walk_left_next = start ?
+      (start_direct ? {NCELL_W{1'b0}} : start_ncells) : walk_left_reg - 1'b1;
 
   always @(posedge clk)
     if (!rst_n) walk_left_reg <= {NCELL_W{1'b0}};
@@ -242,7 +244,8 @@ module rp_deq_ctx #(
   // cycles. The arbiter samples the address a cycle later.
   wire walk_request = needs_read & rq_room & (walk_ok_reg | rsp_walk);
 
-  assign rd_request = (start & ~start_direct) | (busy_reg & ~rd_pend_reg & (copy_read_reg | walk_request));
+  assign rd_request = (start & ~start_direct) |
+      (busy_reg & ~rd_pend_reg & (copy_read_reg | walk_request));
   assign rd_copy = copy_read_reg;
   assign rd_addr = walk_cell_reg;
   assign rd_succ = copy_read_reg ? succ_reg : ~(|walk_left_reg[NCELL_W-1:1]);

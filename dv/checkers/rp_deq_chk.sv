@@ -146,11 +146,13 @@ module rp_deq_chk #(
   else $error("link and copy reads requested together");
 
   a_lrd_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lrd_valid && m_lrd_ready |-> ##2 m_lrd_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lrd_valid && m_lrd_ready |-> ##2 m_lrd_rsp_valid)
   else $error("link read response missing");
 
   a_crd_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) m_crd_valid && m_crd_ready |-> ##2 m_crd_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_crd_valid && m_crd_ready |-> ##2 m_crd_rsp_valid)
   else $error("copy read response missing");
 
   // ==========================================================================

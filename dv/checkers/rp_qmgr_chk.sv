@@ -187,7 +187,8 @@ module rp_qmgr_chk #(
   // Pick, packet start and head advance
   // ==========================================================================
   a_pick_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> {1'b0, pick_queue} < QUEUE_COUNT)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> {1'b0, pick_queue} < QUEUE_COUNT)
   else $error("pick names queue %0d out of range", pick_queue);
 
   a_pick_head :
