@@ -6,7 +6,7 @@
 # Simulator
 # ============================================================================
 # Templates filled in per test by the test and mutant runners
-SIM_RUN       = poppy sim -f {filelist} --top {top} --seed {seed}
+SIM_RUN       = poppy sim --stop-after-errors 20 -f {filelist} --top {top} --seed {seed}
 SIM_BUILD     = poppy sim --lint-only -f {filelist} --top {top}
 
 # ============================================================================
