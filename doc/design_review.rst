@@ -30,16 +30,16 @@ taken and the test or run that covers each. Test names are those of
         6-cell packet charges 6 and releases 2)                                       pool. Per-group stored counts (second review 4).
    7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a
         the same value, and the packet is never freed
-   8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         not built yet
-        stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        (top-level storm test)
-   9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        not built yet
-        dropped                                                                       assert XOFF for the sending group                     (multicast)
+   8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         no test yet
+        stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        (storm test to come)
+   9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        no test yet
+        dropped                                                                       assert XOFF for the sending group                     (copy pool test to come)
    10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      not built yet
                                                                                       RAM banks, copy link RAM behind a write buffer        (multicast)
    11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             top_quantum_rewrite
         queues look idle                                                              backlogged queue, otherwise at the group wrap
-   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    not built yet
-        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         (top-level storm test)
+   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    no test yet
+        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         (storm test to come)
    ===  ==================================================================  ========  ====================================================  ======================
 
 2 Second Review
