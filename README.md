@@ -132,7 +132,7 @@ weakness. No test in `dv/tests.txt` is currently listed in
 | XOFF and headroom | Only top_pause_mid_round and top_nc_full_pool drive XOFF. No test yet fills headroom exactly on a jumbo frame's last cell at the top level, or checks zero lossless drops at full load with PFC active. |
 | Power proxies | RAM enables and scheduler evaluations after draining, SRAM accesses per cell at 25% load and the slow watchdog scan are not yet measured. |
 | Formal, coverage, place and route | `make formal`, `make coverage` and `make pnr` do not exist yet. |
-| Mutants outside CI | rp_admit (M010 and M019 survive: their lines are reached only by walker and copy releases) and rp_pfcwd (M029) are not in `dv/mutants/ci_units.txt`. rp_mcast has no row. |
+| Mutants outside CI | rp_admit and rp_pfcwd are not in `dv/mutants/ci_units.txt`. In rp_admit, M010 and M019 survive because their lines are reached only by walker and copy releases, and M026 and M030 change values that are masked further on but have no equivalence proof (the partition-level proof could not see the masking). In rp_pfcwd, M029 survives. rp_mcast has no row. |
 | Testbench under Verilator | `make tb-verilator` builds the top testbench, but back-to-back APB accesses fail there because of an ordering race in the APB driver (`dv/tb/rp_tb_apb.sv`), so register-writing tests run only in the simulator of `make test`. |
 | Reference model | Admission is checked within bounds, and multicast, the copy pool and drop mode are not modelled. With reset mark levels nothing is marked, so ECN marking is checked only for stability. |
 | Register block size | rp_csr is 130,000 cells, mostly the four 32-bit counters of each queue held in flops. |
