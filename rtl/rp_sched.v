@@ -17,11 +17,7 @@ module rp_sched #(
     input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_inflight,
     input  wire [    NUM_PORTS*QUEUES_PER_PORT*`RP_LEN_W-1:0] q_head_len,
     input  wire [                              NUM_PORTS-1:0] port_ctx_one,
-    // A port is not evaluated again until its status shows its last pick, so
-    // one free context is all the calendar needs.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                              NUM_PORTS-1:0] port_ctx_two,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                              NUM_PORTS-1:0] port_credit,
     input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_paused,
     input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
@@ -48,10 +44,9 @@ module rp_sched #(
   wire [NUM_QUEUES-1:0] q_elig = q_head_valid & ~q_inflight & ~q_paused & ~q_dropmode;
   wire [NUM_QUEUES-1:0] q_stoppable = q_inflight & ~q_paused & ~q_dropmode;
   wire [ NUM_PORTS-1:0] port_ready = port_ctx_one & port_credit;
-  wire [ NUM_PORTS-1:0] port_busy;
+  wire [ NUM_PORTS-1:0] port_picked;
   wire [ NUM_PORTS-1:0] port_stuck;
   wire [ NUM_PORTS-1:0] port_work;
-  wire [ NUM_PORTS-1:0] port_elig;
 
   genvar p;
   generate
@@ -61,13 +56,29 @@ module rp_sched #(
     end
   endgenerate
 
-  assign port_elig = port_ready & port_work & ~port_busy;
+  // ==========================================================================
+  // Eligibility summary
+  // ==========================================================================
+  // Registered so that the calendar search starts from a clock edge. A port
+  // picked in the previous cycle does not show that pick in port status yet,
+  // so it needs both contexts free to count as ready.
+  wire [NUM_PORTS-1:0] port_context = (port_picked & port_ctx_two) | (~port_picked & port_ctx_one);
+  wire [NUM_PORTS-1:0] summary_next = port_context & port_credit & port_work;
+  reg  [NUM_PORTS-1:0] summary_reg;
+
+  wire                 summary_en = summary_next != summary_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) summary_reg <= {NUM_PORTS{1'b0}};
+    else if (summary_en) summary_reg <= summary_next;
+  end
 
   // ==========================================================================
   // Stage 1: calendar
   // ==========================================================================
-  wire              sel_valid;
-  wire [PORT_W-1:0] sel_port;
+  wire [NUM_PORTS-1:0] port_grant;
+  wire                 sel_valid;
+  wire [   PORT_W-1:0] sel_port;
 
   rp_sched_cal #(
       .NUM_PORTS(NUM_PORTS),
@@ -75,16 +86,17 @@ module rp_sched #(
   ) u_cal (
       .clk         (clk),
       .rst_n       (rst_n),
-      .port_elig   (port_elig),
+      .port_elig   (summary_reg),
       .cfg_cal_port(cfg_cal_port),
       .cfg_cal_len (cfg_cal_len),
       .eval        (stat_sched_eval),
+      .grant       (port_grant),
       .sel_valid   (sel_valid),
       .sel_port    (sel_port)
   );
 
   // ==========================================================================
-  // Stages 2 and 3: DRR
+  // DRR steps and picks
   // ==========================================================================
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,6 +119,8 @@ module rp_sched #(
   ) u_drr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .eval         (stat_sched_eval),
+      .grant        (port_grant),
       .sel_valid    (sel_valid),
       .sel_port     (sel_port),
       .q_elig       (q_elig),
@@ -119,7 +133,7 @@ module rp_sched #(
       .cfg_apply    (cfg_apply),
       .pick_valid   (pick_valid),
       .pick_queue   (pick_queue),
-      .port_busy    (port_busy),
+      .port_picked  (port_picked),
       .port_stuck   (port_stuck),
       .q_deficit    (q_deficit),
       .g_deficit    (g_deficit),

@@ -14,6 +14,8 @@ module rp_sched_drr #(
 ) (
     input  wire                                               clk,
     input  wire                                               rst_n,
+    input  wire                                               eval,
+    input  wire [                              NUM_PORTS-1:0] grant,
     input  wire                                               sel_valid,
     input  wire [                                 PORT_W-1:0] sel_port,
     input  wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_elig,
@@ -26,7 +28,7 @@ module rp_sched_drr #(
     input  wire [                              NUM_PORTS-1:0] cfg_apply,
     output wire                                               pick_valid,
     output wire [                                   GQ_W-1:0] pick_queue,
-    output wire [                              NUM_PORTS-1:0] port_busy,
+    output wire [                              NUM_PORTS-1:0] port_picked,
     output wire [                              NUM_PORTS-1:0] port_stuck,
     output wire [NUM_PORTS*QUEUES_PER_PORT*`RP_DEFICIT_W-1:0] q_deficit,
     output wire [   NUM_PORTS*CLASS_GROUPS*`RP_DEFICIT_W-1:0] g_deficit,
@@ -69,59 +71,124 @@ module rp_sched_drr #(
     end
   endgenerate
 
-  wire [NUM_QUEUES-1:0] q_hold = q_stoppable & q_pos;
+  wire [      NUM_QUEUES-1:0] q_hold = q_stoppable & q_pos;
 
   // ==========================================================================
-  // Stage 2: step for the chosen port
+  // Stage 1: step of every port
   // ==========================================================================
-  wire                  step_nc;
-  wire                  step_pick;
-  wire                  step_g_fill;
-  wire                  step_q_fill;
-  wire                  step_g_move;
-  wire                  step_q_move;
-  wire                  step_wrap;
-  wire [     GRP_W-1:0] step_group;
-  wire [    SLOT_W-1:0] step_slot;
+  // Every port takes its step alongside the calendar search, from the same
+  // cycle's status, and the granted port's step is registered. Stage 2 then
+  // only selects operands.
+  wire [       NUM_PORTS-1:0] all_nc;
+  wire [       NUM_PORTS-1:0] all_pick;
+  wire [       NUM_PORTS-1:0] all_g_fill;
+  wire [       NUM_PORTS-1:0] all_q_fill;
+  wire [       NUM_PORTS-1:0] all_g_move;
+  wire [       NUM_PORTS-1:0] all_q_move;
+  wire [       NUM_PORTS-1:0] all_wrap;
+  wire [ NUM_PORTS*GRP_W-1:0] all_group;
+  wire [NUM_PORTS*SLOT_W-1:0] all_slot;
 
-  rp_sched_step #(
-      .QUEUES_PER_PORT(QUEUES_PER_PORT),
-      .CLASS_GROUPS   (CLASS_GROUPS),
-      .GRP_W          (GRP_W),
-      .SLOT_W         (SLOT_W)
-  ) u_step (
-      .q_elig     (q_elig[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
-      .q_hold     (q_hold[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
-      .q_flight   (q_stoppable[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
-      .q_pos      (q_pos[sel_port*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
-      .g_pos      (g_pos[sel_port*CLASS_GROUPS+:CLASS_GROUPS]),
-      .g_ptr      (g_ptr[sel_port*GRP_W+:GRP_W]),
-      .q_ptr      (q_ptr[sel_port*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W]),
-      .step_nc    (step_nc),
-      .step_pick  (step_pick),
-      .step_g_fill(step_g_fill),
-      .step_q_fill(step_q_fill),
-      .step_g_move(step_g_move),
-      .step_q_move(step_q_move),
-      .step_wrap  (step_wrap),
-      .step_group (step_group),
-      .step_slot  (step_slot)
-  );
+  genvar p;
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_step
+      rp_sched_step #(
+          .QUEUES_PER_PORT(QUEUES_PER_PORT),
+          .CLASS_GROUPS   (CLASS_GROUPS),
+          .GRP_W          (GRP_W),
+          .SLOT_W         (SLOT_W)
+      ) u_step (
+          .q_elig     (q_elig[p*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+          .q_hold     (q_hold[p*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+          .q_flight   (q_stoppable[p*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+          .q_pos      (q_pos[p*QUEUES_PER_PORT+:QUEUES_PER_PORT]),
+          .g_pos      (g_pos[p*CLASS_GROUPS+:CLASS_GROUPS]),
+          .g_ptr      (g_ptr[p*GRP_W+:GRP_W]),
+          .q_ptr      (q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W]),
+          .step_nc    (all_nc[p]),
+          .step_pick  (all_pick[p]),
+          .step_g_fill(all_g_fill[p]),
+          .step_q_fill(all_q_fill[p]),
+          .step_g_move(all_g_move[p]),
+          .step_q_move(all_q_move[p]),
+          .step_wrap  (all_wrap[p]),
+          .step_group (all_group[p*GRP_W+:GRP_W]),
+          .step_slot  (all_slot[p*SLOT_W+:SLOT_W])
+      );
+    end
+  endgenerate
 
+  // Granted port's step
+  reg     [ GRP_W-1:0] grant_group;
+  reg     [SLOT_W-1:0] grant_slot;
+  integer              r;
+
+  always @* begin
+    grant_group = {GRP_W{1'b0}};
+    grant_slot  = {SLOT_W{1'b0}};
+    for (r = 0; r < NUM_PORTS; r = r + 1) begin
+      grant_group = grant_group | (all_group[r*GRP_W+:GRP_W] & {GRP_W{grant[r]}});
+      grant_slot  = grant_slot | (all_slot[r*SLOT_W+:SLOT_W] & {SLOT_W{grant[r]}});
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2 registers
+  // ==========================================================================
+  reg              s2_nc_reg;
+  reg              s2_pick_reg;
+  reg              s2_g_fill_reg;
+  reg              s2_q_fill_reg;
+  reg              s2_g_move_reg;
+  reg              s2_q_move_reg;
+  reg              s2_wrap_reg;
+  reg [ GRP_W-1:0] s2_group_reg;
+  reg [SLOT_W-1:0] s2_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_nc_reg     <= 1'b0;
+      s2_pick_reg   <= 1'b0;
+      s2_g_fill_reg <= 1'b0;
+      s2_q_fill_reg <= 1'b0;
+      s2_g_move_reg <= 1'b0;
+      s2_q_move_reg <= 1'b0;
+      s2_wrap_reg   <= 1'b0;
+    end else if (eval) begin
+      s2_nc_reg     <= |(grant & all_nc);
+      s2_pick_reg   <= |(grant & all_pick);
+      s2_g_fill_reg <= |(grant & all_g_fill);
+      s2_q_fill_reg <= |(grant & all_q_fill);
+      s2_g_move_reg <= |(grant & all_g_move);
+      s2_q_move_reg <= |(grant & all_q_move);
+      s2_wrap_reg   <= |(grant & all_wrap);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eval) begin
+      s2_group_reg <= grant_group;
+      s2_slot_reg  <= grant_slot;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: operands for the step
+  // ==========================================================================
   // Local queue index of the step
   wire [QID_W-1:0] step_local;
 
   generate
     if (CLASS_GROUPS > 1 && QUEUES_PER_GRP > 1) begin : g_local_both
-      assign step_local = {step_group[GRP_W-1:0], step_slot[SLOT_W-1:0]};
+      assign step_local = {s2_group_reg[GRP_W-1:0], s2_slot_reg[SLOT_W-1:0]};
     end else if (CLASS_GROUPS > 1) begin : g_local_group
-      assign step_local = step_group[QID_W-1:0];
+      assign step_local = s2_group_reg[QID_W-1:0];
     end else begin : g_local_slot
-      assign step_local = step_slot[QID_W-1:0];
+      assign step_local = s2_slot_reg[QID_W-1:0];
     end
   endgenerate
 
-  wire [QID_W-1:0] local_queue = step_nc ? NC_QUEUE[QID_W-1:0] : step_local;
+  wire [QID_W-1:0] local_queue = s2_nc_reg ? NC_QUEUE[QID_W-1:0] : step_local;
 
   // Operands, port first and then queue or group, so the late select is short
   wire [QUEUES_PER_PORT*DEF_W-1:0] port_q_deficit =
@@ -143,12 +210,13 @@ module rp_sched_drr #(
 
   // A step that wraps the group pointer opens a new round, so it already
   // uses the shadow quanta that its commit will copy.
-  wire use_shadow = apply_pending_reg[sel_port] & step_wrap;
+  wire use_shadow = apply_pending_reg[sel_port] & s2_wrap_reg;
 
   wire [       QNT_W-1:0] sel_q_quantum =
       use_shadow ? port_q_shadow[step_local*QNT_W+:QNT_W] : port_q_quantum[step_local*QNT_W+:QNT_W];
   wire [       QNT_W-1:0] sel_g_quantum =
-      use_shadow ? port_g_shadow[step_group*QNT_W+:QNT_W] : port_g_quantum[step_group*QNT_W+:QNT_W];
+      use_shadow ? port_g_shadow[s2_group_reg*QNT_W+:QNT_W]
+                 : port_g_quantum[s2_group_reg*QNT_W+:QNT_W];
   wire [LEN_W-1:0] sel_len = port_q_len[step_local*LEN_W+:LEN_W];
 
   // ==========================================================================
@@ -189,13 +257,13 @@ module rp_sched_drr #(
       s3_q_move_reg <= 1'b0;
       s3_wrap_reg   <= 1'b0;
     end else if (sel_valid) begin
-      s3_nc_reg     <= step_nc;
-      s3_pick_reg   <= step_pick;
-      s3_g_fill_reg <= step_g_fill;
-      s3_q_fill_reg <= step_q_fill;
-      s3_g_move_reg <= step_g_move;
-      s3_q_move_reg <= step_q_move;
-      s3_wrap_reg   <= step_wrap;
+      s3_nc_reg     <= s2_nc_reg;
+      s3_pick_reg   <= s2_pick_reg;
+      s3_g_fill_reg <= s2_g_fill_reg;
+      s3_q_fill_reg <= s2_q_fill_reg;
+      s3_g_move_reg <= s2_g_move_reg;
+      s3_q_move_reg <= s2_q_move_reg;
+      s3_wrap_reg   <= s2_wrap_reg;
     end
   end
 
@@ -203,12 +271,12 @@ module rp_sched_drr #(
     if (sel_valid) begin
       s3_port_reg      <= sel_port;
       s3_local_reg     <= local_queue;
-      s3_group_reg     <= step_group;
-      s3_slot_reg      <= step_slot;
+      s3_group_reg     <= s2_group_reg;
+      s3_slot_reg      <= s2_slot_reg;
       s3_q_deficit_reg <= port_q_deficit[step_local*DEF_W+:DEF_W];
-      s3_g_deficit_reg <= port_g_deficit[step_group*DEF_W+:DEF_W];
-      s3_q_add_reg     <= step_q_fill ? sel_q_quantum : {QNT_W{1'b0}};
-      s3_g_add_reg     <= step_g_fill ? sel_g_quantum : {QNT_W{1'b0}};
+      s3_g_deficit_reg <= port_g_deficit[s2_group_reg*DEF_W+:DEF_W];
+      s3_q_add_reg     <= s2_q_fill_reg ? sel_q_quantum : {QNT_W{1'b0}};
+      s3_g_add_reg     <= s2_g_fill_reg ? sel_g_quantum : {QNT_W{1'b0}};
       s3_len_reg       <= sel_len;
     end
   end
@@ -269,18 +337,13 @@ module rp_sched_drr #(
   end
 
   // ==========================================================================
-  // Port hazard window
+  // Pick of the previous cycle
   // ==========================================================================
-  // A port is not evaluated while its step is in stage 2 or 3, nor in the
-  // cycle after its pick. From then on queue and port status show the pick and
-  // the DRR state holds its update, so no bypass is needed. A port can still
-  // be evaluated every 4 cycles.
-  genvar p;
+  // Port status shows the context a pick takes one cycle after queue status
+  // and DRR state show the pick, so the eligibility summary needs this.
   generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_busy
-      assign port_busy[p] = (sel_valid & (sel_port == p)) |
-                            (s3_valid_reg & (s3_port_reg == p)) |
-                            (s4_valid_reg & (s4_port_reg == p));
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_picked
+      assign port_picked[p] = s4_valid_reg & (s4_port_reg == p);
     end
   endgenerate
 

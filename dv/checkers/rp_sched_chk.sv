@@ -30,6 +30,8 @@ module rp_sched_chk #(
     input logic pick_valid,
     input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] pick_queue,
     input logic stat_sched_eval,
+    input logic sel_valid,
+    input logic [$clog2(NUM_PORTS)-1:0] sel_port,
     input logic [NUM_PORTS*QUEUES_PER_PORT*`RP_QUANTUM_W-1:0] cfg_q_quantum,
     input logic [NUM_PORTS*CLASS_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum,
     input logic [NUM_PORTS-1:0] cfg_apply,
@@ -57,6 +59,7 @@ module rp_sched_chk #(
   logic [NUM_QUEUES-1:0] q_elig;
   logic [ NUM_PORTS-1:0] port_any;
   logic [NUM_QUEUES-1:0] q_elig_prev;
+  logic [NUM_QUEUES-1:0] q_elig_prev2;
   logic [    PORT_W-1:0] pick_port;
   logic [     QID_W-1:0] pick_local;
   logic                  pick_prev;
@@ -77,6 +80,7 @@ module rp_sched_chk #(
 
   always_ff @(posedge clk) begin
     q_elig_prev     <= q_elig;
+    q_elig_prev2    <= q_elig_prev;
     pick_prev       <= rst_n & pick_valid;
     pick_queue_prev <= pick_queue;
     pick_port_prev  <= pick_port;
@@ -118,19 +122,58 @@ module rp_sched_chk #(
     pick_valid && pick_prev |-> pick_queue != pick_queue_prev)
   else $error("rp_sched: queue %0d picked twice within its status latency", pick_queue);
 
-  // The step behind a pick saw the status of the cycle before.
+  // The step behind a pick saw the status of two cycles before.
   a_nc_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && pick_local != QID_W'(NC_QUEUE) |->
-      !q_elig_prev[pick_port*QUEUES_PER_PORT+NC_QUEUE])
+      !q_elig_prev2[pick_port*QUEUES_PER_PORT+NC_QUEUE])
   else $error("rp_sched: DRR pick on port %0d while network control was eligible", pick_port);
 
   // ==========================================================================
   // Evaluation
   // ==========================================================================
+  // The calendar reads a summary registered from the previous cycle's status.
+  logic [NUM_PORTS-1:0] port_any_prev;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_any_prev <= '0;
+    else port_any_prev <= port_any;
+  end
+
   a_eval_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|port_any) |-> !stat_sched_eval)
+  assert property (@(posedge clk) disable iff (!rst_n) !(|port_any_prev) |-> !stat_sched_eval)
   else $error("rp_sched: evaluation with no eligible port");
+
+  // Every evaluation names a port that was eligible and outside its window.
+  // The evaluated port shows in the stage 2 registers a cycle later.
+  logic [NUM_PORTS-1:0] port_any_d2;
+  logic [NUM_PORTS-1:0] sel_onehot_d1;
+  logic [NUM_PORTS-1:0] sel_onehot_d2;
+  logic [NUM_PORTS-1:0] sel_onehot_d3;
+  wire  [NUM_PORTS-1:0] sel_onehot = sel_valid ? NUM_PORTS'(1) << sel_port : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_any_d2   <= '0;
+      sel_onehot_d1 <= '0;
+      sel_onehot_d2 <= '0;
+      sel_onehot_d3 <= '0;
+    end else begin
+      port_any_d2   <= port_any_prev;
+      sel_onehot_d1 <= sel_onehot;
+      sel_onehot_d2 <= sel_onehot_d1;
+      sel_onehot_d3 <= sel_onehot_d2;
+    end
+  end
+
+  a_eval_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(|(sel_onehot & (sel_onehot_d1 | sel_onehot_d2 | sel_onehot_d3))))
+  else $error("rp_sched: port %0d evaluated again within 4 cycles", sel_port);
+
+  a_eval_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(sel_onehot & ~port_any_d2)))
+  else $error("rp_sched: evaluation of port %0d, which was not eligible", sel_port);
 
   // A step commits two cycles after its evaluation and shows one cycle later,
   // so without one the DRR state holds, apart from clearing the positive
@@ -142,6 +185,7 @@ module rp_sched_chk #(
   logic [$bits(q_ptr)-1:0] q_ptr_prev;
   logic [  NUM_QUEUES-1:0] flight_d1;
   logic [  NUM_QUEUES-1:0] flight_d2;
+  logic [  NUM_QUEUES-1:0] flight_d3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,6 +204,7 @@ module rp_sched_chk #(
     q_ptr_prev <= q_ptr;
     flight_d1  <= q_inflight;
     flight_d2  <= flight_d1;
+    flight_d3  <= flight_d2;
   end
 
   a_ptr_hold :
@@ -211,7 +256,7 @@ module rp_sched_chk #(
       // then keeps the pointer.
       a_fill_picks :
       assert property (@(posedge clk) disable iff (!rst_n)
-        eval_d3 && deficit > deficit_prev && deficit > 0 && !flight_d2[q] |->
+        eval_d3 && deficit > deficit_prev && deficit > 0 && !flight_d3[q] |->
           pick_prev && pick_queue_prev == q)
       else $error("rp_sched: queue %0d was given a quantum without a pick", q);
     end
