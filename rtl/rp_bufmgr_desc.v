@@ -84,7 +84,7 @@ module rp_bufmgr_desc #(
   localparam INDEX_W = CELL_W - BANK_W;
   localparam INFO_W = `RP_LEN_W + PORT_W + `RP_PG_W;
   localparam DESC_W = REFCNT_W + INFO_W;
-  localparam WB_DEPTH = 6;
+  localparam WB_DEPTH = 7;
   localparam WB_CNT_W = 3;
   localparam DEAD_DEPTH = 4;
   localparam DEAD_CNT_W = $clog2(DEAD_DEPTH + 1);
@@ -117,8 +117,10 @@ module rp_bufmgr_desc #(
   // ==========================================================================
   // Admission to the pipeline
   // ==========================================================================
-  // Every decrement in flight holds a buffer slot and a dead-FIFO slot. The
-  // write-back and the hand-off then never stall.
+  // Every decrement in flight holds a buffer slot and a dead-FIFO slot, and
+  // one more slot is kept for a descriptor write. The write-back, the
+  // hand-off and the descriptor write then never stall, so s_dsc_ready is
+  // held high.
   reg     [  WB_CNT_W-1:0] wb_count;
   integer                  count_slot;
   always @(*) begin
@@ -131,7 +133,7 @@ module rp_bufmgr_desc #(
   wire [WB_CNT_W-1:0] in_flight = {{(WB_CNT_W - 1) {1'b0}}, s1_valid_reg}
                                 + {{(WB_CNT_W - 1) {1'b0}}, s2_valid_reg};
   wire [WB_CNT_W-1:0] wb_free = WB_SLOTS - wb_count;
-  wire wb_room = (wb_free >= in_flight + 3'd2);
+  wire wb_room = (wb_free >= in_flight + 3'd3);
   wire [DEAD_CNT_W-1:0] dead_ahead = dead_count + in_flight;
 
   // The last dead-FIFO slot is kept for the walker, whose own decrements
@@ -142,7 +144,7 @@ module rp_bufmgr_desc #(
   wire pick_walker = s_wdec_valid & (~s_rdec_valid | rr_reg);
   assign s_rdec_ready = egress_room & ~pick_walker;
   assign s_wdec_ready = walker_room & pick_walker;
-  assign s_dsc_ready  = wb_room;
+  assign s_dsc_ready  = 1'b1;
 
   wire s0_valid = (s_rdec_valid & s_rdec_ready) | (s_wdec_valid & s_wdec_ready);
   wire [CELL_W-1:0] s0_id = pick_walker ? s_wdec_id : s_rdec_id;
@@ -210,7 +212,7 @@ module rp_bufmgr_desc #(
   // ==========================================================================
   wire wb_put = s2_valid_reg & ~s2_zero_reg;
   wire dead_put = s2_valid_reg & s2_zero_reg;
-  wire dsc_put = s_dsc_valid & wb_room;
+  wire dsc_put = s_dsc_valid;
   wire [DESC_W-1:0] dsc_data = {s_dsc_count, s_dsc_len, s_dsc_port, s_dsc_pg};
 
   wire dead_in_ready;
@@ -267,19 +269,28 @@ module rp_bufmgr_desc #(
   wire    [WB_DEPTH-1:0] put_slot = (|put_match) ? put_match : high_free;
 
   // Only the oldest buffered write of a bank drains, and never into the bank
-  // that stage 0 reads.
-  reg     [WB_DEPTH-1:0] drain;
+  // that stage 0 reads. The oldest write comes from the buffer registers
+  // alone, so the read only decides whether it goes this cycle.
+  reg     [WB_DEPTH-1:0] oldest;
   integer                drain_slot;
   integer                older_slot;
   always @(*) begin
     for (drain_slot = 0; drain_slot < WB_DEPTH; drain_slot = drain_slot + 1) begin
-      drain[drain_slot] = wb_valid_reg[drain_slot] &
-                          ~(s0_valid & (wb_id_reg[drain_slot][BANK_W-1:0] == s0_bank));
+      oldest[drain_slot] = wb_valid_reg[drain_slot];
       for (older_slot = 0; older_slot < drain_slot; older_slot = older_slot + 1) begin
         if (wb_valid_reg[older_slot] &
             (wb_id_reg[older_slot][BANK_W-1:0] == wb_id_reg[drain_slot][BANK_W-1:0]))
-          drain[drain_slot] = 1'b0;
+          oldest[drain_slot] = 1'b0;
       end
+    end
+  end
+
+  reg     [WB_DEPTH-1:0] drain;
+  integer                read_slot;
+  always @(*) begin
+    for (read_slot = 0; read_slot < WB_DEPTH; read_slot = read_slot + 1) begin
+      drain[read_slot] = oldest[read_slot] &
+                         ~(s0_valid & (wb_id_reg[read_slot][BANK_W-1:0] == s0_bank));
     end
   end
 
@@ -308,22 +319,24 @@ module rp_bufmgr_desc #(
 
       wire                  read_here = s0_valid & (s0_bank == BANK);
 
-      reg                   write_here;
+      reg                   write_want;
       reg     [INDEX_W-1:0] write_index;
       reg     [ DESC_W-1:0] write_data;
       integer               slot;
       always @(*) begin
-        write_here  = 1'b0;
+        write_want  = 1'b0;
         write_index = {INDEX_W{1'b0}};
         write_data  = {DESC_W{1'b0}};
         for (slot = WB_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-          if (drain[slot] & (wb_id_reg[slot][BANK_W-1:0] == BANK)) begin
-            write_here  = 1'b1;
+          if (oldest[slot] & (wb_id_reg[slot][BANK_W-1:0] == BANK)) begin
+            write_want  = 1'b1;
             write_index = wb_id_reg[slot][CELL_W-1:BANK_W];
             write_data  = wb_data_reg[slot];
           end
         end
       end
+
+      wire write_here = write_want & ~read_here;
 
       rp_ram_sp #(
           .DEPTH(BANK_DEPTH),

@@ -50,43 +50,35 @@ module rp_bufmgr_freelist #(
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  localparam CACHE_DEPTH = 8;
-  localparam CACHE_CNT_W = 4;
-  localparam CACHE_IDX_W = 3;
   localparam BANK_WORDS = NUM_CELLS / 4;
   localparam BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam SP_W = BANK_ADDR_W + 1;
   localparam PAIR_W = 2 * CELL_W;
-
-  // Spill above and refill below these fills keep at most six pointers in the
-  // cache with two releases and a refill arriving in one cycle.
-  localparam [CACHE_CNT_W-1:0] SPILL_AT = 4;
-  localparam [CACHE_CNT_W-1:0] REFILL_AT = 2;
 
   localparam [CNT_W-1:0] ALL_CELLS = NUM_CELLS[CNT_W-1:0];
 
   // ==========================================================================
   // State
   // ==========================================================================
-  reg [CELL_W-1:0] cache_reg[0:CACHE_DEPTH-1];
-  reg [CACHE_CNT_W-1:0] count_reg;
   reg [CNT_W-1:0] first_use_reg;
   reg [SP_W-1:0] sp0_reg;
   reg [SP_W-1:0] sp1_reg;
-  reg refill_pend_reg;
   reg refill_bank_reg;
   reg [CNT_W-1:0] free_count_reg;
 
   wire [PAIR_W-1:0] bank0_rdata;
   wire [PAIR_W-1:0] bank1_rdata;
 
+  wire cache_any;
+  wire [CELL_W-1:0] cache_top;
+  wire spill;
+  wire [PAIR_W-1:0] spill_pair;
+  wire refill_room;
+
   // ==========================================================================
   // Allocation source
   // ==========================================================================
-  wire cache_any = (count_reg != {CACHE_CNT_W{1'b0}});
   wire first_use_any = ~first_use_reg[CELL_W];
-  wire [CACHE_IDX_W-1:0] top_index = count_reg[CACHE_IDX_W-1:0] - 1'b1;
-  wire [CELL_W-1:0] cache_top = cache_reg[top_index];
 
   wire from_cache = cache_any;
   wire from_first = ~cache_any & first_use_any;
@@ -109,21 +101,19 @@ module rp_bufmgr_freelist #(
   // ==========================================================================
   // Spill and refill
   // ==========================================================================
-  wire                   spill = (count_reg >= SPILL_AT);
-  wire                   spill_bank = (sp1_reg < sp0_reg);
+  wire            spill_bank = (sp1_reg < sp0_reg);
 
-  wire                   stack_any = (sp0_reg != {SP_W{1'b0}}) | (sp1_reg != {SP_W{1'b0}});
-  wire [CACHE_CNT_W-1:0] count_ahead = count_reg + {2'b00, refill_pend_reg, 1'b0};
-  wire                   refill = ~first_use_any & stack_any & (count_ahead <= REFILL_AT);
-  wire                   refill_bank = (sp1_reg > sp0_reg);
+  wire            stack_any = (sp0_reg != {SP_W{1'b0}}) | (sp1_reg != {SP_W{1'b0}});
+  wire            refill = ~first_use_any & stack_any & refill_room;
+  wire            refill_bank = (sp1_reg > sp0_reg);
 
-  wire                   bank0_push = spill & ~spill_bank;
-  wire                   bank1_push = spill & spill_bank;
-  wire                   bank0_pop = refill & ~refill_bank;
-  wire                   bank1_pop = refill & refill_bank;
+  wire            bank0_push = spill & ~spill_bank;
+  wire            bank1_push = spill & spill_bank;
+  wire            bank0_pop = refill & ~refill_bank;
+  wire            bank1_pop = refill & refill_bank;
 
-  wire [       SP_W-1:0] sp0_dec = sp0_reg - 1'b1;
-  wire [       SP_W-1:0] sp1_dec = sp1_reg - 1'b1;
+  wire [SP_W-1:0] sp0_dec = sp0_reg - 1'b1;
+  wire [SP_W-1:0] sp1_dec = sp1_reg - 1'b1;
 
   always @(posedge clk)
     if (!rst_n) sp0_reg <= {SP_W{1'b0}};
@@ -133,17 +123,11 @@ module rp_bufmgr_freelist #(
     if (!rst_n) sp1_reg <= {SP_W{1'b0}};
     else if (bank1_push | bank1_pop) sp1_reg <= bank1_push ? sp1_reg + 1'b1 : sp1_dec;
 
-  always @(posedge clk)
-    if (!rst_n) refill_pend_reg <= 1'b0;
-    else if (refill | refill_pend_reg) refill_pend_reg <= refill;
-
   always @(posedge clk) if (refill) refill_bank_reg <= refill_bank;
 
   // ==========================================================================
   // Stack RAMs
   // ==========================================================================
-  wire [PAIR_W-1:0] spill_pair = {cache_reg[1], cache_reg[0]};
-
   rp_ram_sp #(
       .DEPTH(BANK_WORDS),
       .WIDTH(PAIR_W)
@@ -171,51 +155,26 @@ module rp_bufmgr_freelist #(
   wire [PAIR_W-1:0] refill_pair = refill_bank_reg ? bank1_rdata : bank0_rdata;
 
   // ==========================================================================
-  // Cache update
+  // Cache
   // ==========================================================================
-  // A spill takes the two bottom entries and shifts the rest down, while the
-  // allocation takes the top one. New pointers are stacked above what is left,
-  // refill pair first, then the releases.
-  wire [CACHE_CNT_W-1:0] shift = {2'b00, spill, 1'b0};
-  wire [CACHE_CNT_W-1:0] base = count_reg - shift - {{(CACHE_CNT_W - 1) {1'b0}}, pop};
-  wire [CACHE_CNT_W-1:0] refill_n = {2'b00, refill_pend_reg, 1'b0};
-  wire [CACHE_CNT_W-1:0] rel0_at = base + refill_n;
-  wire [CACHE_CNT_W-1:0] rel1_at = rel0_at + {{(CACHE_CNT_W - 1) {1'b0}}, push0};
-  wire [CACHE_CNT_W-1:0] count_next = rel1_at + {{(CACHE_CNT_W - 1) {1'b0}}, push1};
-
-  wire count_en = pop | push0 | push1 | spill | refill_pend_reg;
-
-  always @(posedge clk)
-    if (!rst_n) count_reg <= {CACHE_CNT_W{1'b0}};
-    else if (count_en) count_reg <= count_next;
-
-  genvar i;
-  generate
-    for (i = 0; i < CACHE_DEPTH; i = i + 1) begin : g_cache
-      localparam [CACHE_CNT_W-1:0] SLOT = i;
-
-      wire              keep = (SLOT < base);
-      wire              put_r0 = refill_pend_reg & (SLOT == base);
-      wire              put_r1 = refill_pend_reg & (SLOT == base + 1'b1);
-      wire              put_p0 = push0 & (SLOT == rel0_at);
-      wire              put_p1 = push1 & (SLOT == rel1_at);
-
-      wire [CELL_W-1:0] shifted;
-      if (i + 2 < CACHE_DEPTH) begin : g_shift
-        assign shifted = cache_reg[i+2];
-      end else begin : g_top
-        assign shifted = cache_reg[i];
-      end
-
-      wire slot_en = (keep & spill) | put_r0 | put_r1 | put_p0 | put_p1;
-      wire [CELL_W-1:0] slot_next = put_p1 ? rel1_cell :
-                                    put_p0 ? rel0_cell :
-                                    put_r1 ? refill_pair[PAIR_W-1:CELL_W] :
-                                    put_r0 ? refill_pair[CELL_W-1:0] : shifted;
-
-      always @(posedge clk) if (slot_en) cache_reg[i] <= slot_next;
-    end
-  endgenerate
+  rp_free_cache #(
+      .WIDTH(CELL_W)
+  ) u_cache (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pop        (pop),
+      .refill     (refill),
+      .refill_pair(refill_pair),
+      .rel0_valid (push0),
+      .rel0_entry (rel0_cell),
+      .rel1_valid (push1),
+      .rel1_entry (rel1_cell),
+      .any        (cache_any),
+      .top        (cache_top),
+      .spill      (spill),
+      .spill_pair (spill_pair),
+      .refill_room(refill_room)
+  );
 
   // ==========================================================================
   // Free count

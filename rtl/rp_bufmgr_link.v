@@ -298,6 +298,20 @@ module rp_bufmgr_link #(
   wire [LINK_W-1:0] rsp_data[0:READERS-1];
   wire [READERS-1:0] rsp_valid;
 
+  wire [WB_DEPTH*LINK_W-1:0] wb_data_flat = {
+    wb_data_reg[3], wb_data_reg[2], wb_data_reg[1], wb_data_reg[0]
+  };
+  wire [BANKS*LINK_W-1:0] bank_rdata_flat = {
+    bank_rdata[7],
+    bank_rdata[6],
+    bank_rdata[5],
+    bank_rdata[4],
+    bank_rdata[3],
+    bank_rdata[2],
+    bank_rdata[1],
+    bank_rdata[0]
+  };
+
   assign rd_bank[RD_LRD]  = lrd_bank;
   assign rd_bank[RD_LPF]  = lpf_bank;
   assign rd_bank[RD_WLK]  = wlk_bank;
@@ -308,41 +322,21 @@ module rp_bufmgr_link #(
   genvar r;
   generate
     for (r = 0; r < READERS; r = r + 1) begin : g_reader
-      reg req_valid_reg;
-      reg [BANK_W-1:0] req_bank_reg;
-      reg req_hit_reg;
-      reg [LINK_W-1:0] req_data_reg;
-      reg rsp_valid_reg;
-      reg [LINK_W-1:0] rsp_data_reg;
-
-      wire [LINK_W-1:0] hit_data = ({LINK_W{rd_match[r][0]}} & wb_data_reg[0])
-                                 | ({LINK_W{rd_match[r][1]}} & wb_data_reg[1])
-                                 | ({LINK_W{rd_match[r][2]}} & wb_data_reg[2])
-                                 | ({LINK_W{rd_match[r][3]}} & wb_data_reg[3]);
-
-      // Request stage
-      always @(posedge clk)
-        if (!rst_n) req_valid_reg <= 1'b0;
-        else if (rd_go[r] | req_valid_reg) req_valid_reg <= rd_go[r];
-
-      always @(posedge clk)
-        if (rd_go[r]) begin
-          req_bank_reg <= rd_bank[r];
-          req_hit_reg  <= |rd_match[r];
-          req_data_reg <= hit_data;
-        end
-
-      // Response stage
-      always @(posedge clk)
-        if (!rst_n) rsp_valid_reg <= 1'b0;
-        else if (req_valid_reg | rsp_valid_reg) rsp_valid_reg <= req_valid_reg;
-
-      always @(posedge clk)
-        if (req_valid_reg)
-          rsp_data_reg <= req_hit_reg ? req_data_reg : bank_rdata[req_bank_reg];
-
-      assign rsp_valid[r] = rsp_valid_reg;
-      assign rsp_data[r]  = rsp_data_reg;
+      rp_bank_read #(
+          .WIDTH   (LINK_W),
+          .BANK_W  (BANK_W),
+          .WB_DEPTH(WB_DEPTH)
+      ) u_read (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .go        (rd_go[r]),
+          .bank      (rd_bank[r]),
+          .match     (rd_match[r]),
+          .wb_data   (wb_data_flat),
+          .bank_rdata(bank_rdata_flat),
+          .rsp_valid (rsp_valid[r]),
+          .rsp_data  (rsp_data[r])
+      );
     end
   endgenerate
 

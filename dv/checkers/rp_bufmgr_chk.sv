@@ -85,7 +85,7 @@ module rp_bufmgr_chk #(
 
   localparam int CELL_W = $clog2(NUM_CELLS);
   localparam int LINK_WB_DEPTH = 4;
-  localparam int DESC_WB_DEPTH = 6;
+  localparam int DESC_WB_DEPTH = 7;
   localparam int WALK_WAIT_MAX = 7;
 
   // ==========================================================================
@@ -241,10 +241,14 @@ module rp_bufmgr_chk #(
                    (lw_take && ltw_take) |-> (lw_cell != s_ltw_cell))
   else $error("two link writes to one cell in one cycle");
 
+  // One slot is always kept for a descriptor write, so none waits.
   a_desc_wb_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (s_dsc_valid && s_dsc_ready) |-> (desc_wb_used <= DESC_WB_DEPTH - 2))
-  else $error("descriptor write accepted into a full buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wb_used <= DESC_WB_DEPTH - 1)
+  else $error("descriptor write buffer holds no slot for a descriptor");
+
+  a_dsc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> s_dsc_ready)
+  else $error("descriptor write refused");
 
   a_desc_wb_range :
   assert property (@(posedge clk) disable iff (!rst_n) desc_wb_used <= DESC_WB_DEPTH)

@@ -2,6 +2,8 @@
 rtl/rp_ram_sp.v
 rtl/rp_fifo.v
 rtl/rp_reg_slice.v
+rtl/rp_free_cache.v
+rtl/rp_bank_read.v
 rtl/rp_bufmgr_freelist.v
 rtl/rp_bufmgr_link.v
 rtl/rp_bufmgr_desc.v
