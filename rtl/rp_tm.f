@@ -12,6 +12,8 @@ rp_bufmgr_link.v
 rp_bufmgr_walker.v
 rp_bufmgr_desc.v
 rp_bufmgr.v
+rp_mcast_free.v
+rp_mcast_link.v
 rp_mcast.v
 rp_qmgr.v
 rp_deq_arb.v

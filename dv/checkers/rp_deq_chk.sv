@@ -52,7 +52,9 @@ module rp_deq_chk #(
     pick,
     cand_last,
     copy_done,
-    rdec_push_ready
+    rdec_push_ready,
+    cpfree_valid,
+    out_copy
 );
 
   // The shared width list is included whole, so some entries go unused.
@@ -106,6 +108,8 @@ module rp_deq_chk #(
   input wire [NUM_PORTS-1:0] cand_last;
   input wire copy_done;
   input wire rdec_push_ready;
+  input wire cpfree_valid;
+  input wire out_copy;
 
   localparam CREDIT_W = `RP_CREDIT_W;
   localparam [CREDIT_W-1:0] CREDIT_MAX = `RP_CREDITS_PER_PORT;
@@ -182,6 +186,19 @@ module rp_deq_chk #(
   a_rdec_room :
   assert property (@(posedge clk) disable iff (!rst_n) copy_done |-> rdec_push_ready)
   else $error("count decrement FIFO overflow");
+
+  // A copy's cells stay allocated, and the copy goes back after its last cell.
+  a_copy_no_cfree :
+  assert property (@(posedge clk) disable iff (!rst_n) cfree_valid |-> !out_copy)
+  else $error("cell of a copy freed on m_deq");
+
+  a_cpfree_last :
+  assert property (@(posedge clk) disable iff (!rst_n) cpfree_valid |-> $past(copy_done))
+  else $error("copy freed without its last cell");
+
+  a_cpfree_each :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_done |=> cpfree_valid)
+  else $error("copy not freed after its last cell");
 
   // ==========================================================================
   // Credits
