@@ -224,6 +224,10 @@ module rp_pfcwd #(
   wire                   restore;
   wire                   stamp_load;
   wire                   stamp_keep;
+  wire                   quiet;
+  wire                   restore_due;
+  wire                   restore_hold;
+  wire [     TIME_W-1:0] stamp_data;
 
   assign scan_prio = cfg_prio_map[scan_queue_reg*PRIO_W+:PRIO_W];
   assign scan_paused = sticky_port[scan_prio];
@@ -251,11 +255,18 @@ module rp_pfcwd #(
   // the start of the pause-free time.
   assign watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
       ~scan_picked;
+  assign quiet = scan_dropmode & ~scan_paused;
   assign storm = watch & scan_stamped & (scan_age >= cfg_wd_detect);
-  assign restore = scan_dropmode & ~scan_paused & scan_stamped & ~scan_flushing &
-      (scan_age >= cfg_wd_restore);
-  assign stamp_load = ~scan_stamped & (watch | (scan_dropmode & ~scan_paused));
-  assign stamp_keep = scan_stamped & ~storm & ~restore & (watch | (scan_dropmode & ~scan_paused));
+  assign restore_due = quiet & scan_stamped & (scan_age >= cfg_wd_restore);
+  assign restore = restore_due & ~scan_flushing;
+  assign stamp_keep = scan_stamped & ~storm & ~restore & (watch | quiet);
+
+  // A restore held back by its flush moves the stamp up to exactly the
+  // restore time ago. The age then never passes the restore time by more
+  // than one scan, so it cannot wrap however long the flush waits.
+  assign restore_hold = restore_due & scan_flushing;
+  assign stamp_load = (~scan_stamped & (watch | quiet)) | restore_hold;
+  assign stamp_data = restore_hold ? time_reg - cfg_wd_restore : time_reg;
 
   // ==========================================================================
   // Per-queue state
@@ -278,6 +289,7 @@ module rp_pfcwd #(
       reg                 valid_reg;
       wire                visit_here;
       wire                pick_here;
+      wire                disabled_here;
       wire                valid_next;
       wire                valid_en;
       wire [  PRIO_W-1:0] prio;
@@ -285,8 +297,9 @@ module rp_pfcwd #(
 
       assign visit_here = visit & (scan_global == queue);
       assign pick_here = pick_valid & (pick_queue == queue) & ~dropmode_reg[queue];
+      assign disabled_here = ~cfg_wd_enable & ~dropmode_reg[queue] & valid_reg;
       assign valid_next = visit_here & (stamp_load | stamp_keep);
-      assign valid_en = visit_here | pick_here;
+      assign valid_en = visit_here | pick_here | disabled_here;
       assign prio = cfg_prio_map[INDEX*PRIO_W+:PRIO_W];
 
       always @(posedge clk) begin
@@ -296,7 +309,7 @@ module rp_pfcwd #(
 
       always @(posedge clk) begin
         if (!rst_n) stamp_reg <= {TIME_W{1'b0}};
-        else if (visit_here & stamp_load) stamp_reg <= time_reg;
+        else if (visit_here & stamp_load) stamp_reg <= stamp_data;
       end
 
       assign dropmode_next[queue] = (visit_here & storm) |

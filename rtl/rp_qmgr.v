@@ -497,15 +497,20 @@ module rp_qmgr #(
   reg [CNT_W-1:0] erf_cells_reg;
   reg [NUM_QUEUES-1:0] evt_flush_drop_reg;
 
+  reg [GQ_W-1:0] drop_queue_reg;
+  reg [CNT_W-1:0] drop_left_reg;
+
+  // A flush waits until the drops of the previous one have been counted
+  wire drop_busy = |drop_left_reg;
   wire det_free = ~det_valid_reg | m_det_ready;
   wire det_any = |det_request;
-  wire det_load_flush = det_free & det_any;
+  wire det_load_flush = det_free & det_any & ~drop_busy;
   wire det_load = det_load_flush | app_drop_fire;
   wire [NUM_QUEUES-1:0] det_pick = first_set(det_request);
   wire [NUM_QUEUES-1:0] det_grant = det_pick & {NUM_QUEUES{det_load_flush}};
 
   // a flush has the channel before a dropped append
-  assign det_take_drop = det_free & ~det_any;
+  assign det_take_drop = det_free & ~(det_any & ~drop_busy);
 
   reg     [ QD_W-1:0] det_pick_qd;
   reg     [CNT_W-1:0] det_pick_count;
@@ -539,10 +544,23 @@ module rp_qmgr #(
     if (!rst_n) erf_valid_reg <= 1'b0;
     else if (det_load | erf_valid_reg) erf_valid_reg <= det_load;
 
+  // drop events of flushed entries
+  // One event per flushed entry, one per cycle. A drop-mode append takes the
+  // event slot first, since it must count in the cycle after its handshake.
+  wire drop_step = drop_busy & ~app_drop_fire;
+  wire [NUM_QUEUES-1:0] drop_dec = (QUEUE_ONE << drop_queue_reg) & {NUM_QUEUES{drop_busy}};
+
+  always @(posedge clk)
+    if (!rst_n) drop_left_reg <= {CNT_W{1'b0}};
+    else if (det_load_flush | drop_step)
+      drop_left_reg <= det_load_flush ? det_pick_count : count_step(drop_left_reg, 1'b0);
+
+  always @(posedge clk) if (det_load_flush) drop_queue_reg <= encode(det_pick);
+
   always @(posedge clk)
     if (!rst_n) evt_flush_drop_reg <= {NUM_QUEUES{1'b0}};
-    else if (app_drop_fire | (|evt_flush_drop_reg))
-      evt_flush_drop_reg <= app_dec & {NUM_QUEUES{app_drop_fire}};
+    else if (app_drop_fire | drop_busy | (|evt_flush_drop_reg))
+      evt_flush_drop_reg <= app_drop_fire ? app_dec : drop_dec;
 
   assign m_det_valid      = det_valid_reg;
   assign m_det_qd         = det_qd_reg;

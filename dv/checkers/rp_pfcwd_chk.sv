@@ -1,5 +1,5 @@
 // ============================================================================
-// rp_pfcwd_chk.sv : watchdog scan and drop-mode assertions
+// rp_pfcwd_chk.sv : watchdog scan, storm timing and drop-mode assertions
 // ============================================================================
 `include "rp_tm_defs.vh"
 
@@ -13,6 +13,10 @@ module rp_pfcwd_chk #(
     input logic                                         clk,
     input logic                                         rst_n,
     input logic [           NUM_PORTS*`RP_NUM_PRIO-1:0] pause_rx,
+    input logic [           NUM_PORTS*`RP_NUM_PRIO-1:0] xoff_tx,
+    input logic                                         pick_valid,
+    input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] pick_queue,
+    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_nonempty,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_flush_pending,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_paused,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
@@ -20,6 +24,9 @@ module rp_pfcwd_chk #(
     input logic [                     `RP_NUM_PRIO-1:0] cfg_lossless_mask,
     input logic [       QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map,
     input logic                                         cfg_wd_enable,
+    input logic [                    `RP_WD_TIME_W-1:0] cfg_wd_detect,
+    input logic [                    `RP_WD_TIME_W-1:0] cfg_wd_restore,
+    input logic [                    `RP_WD_BASE_W-1:0] cfg_wd_timebase,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_storm,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_restore,
     input logic                                         fast_scan,
@@ -32,6 +39,9 @@ module rp_pfcwd_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOW_GAP = 16;
+  localparam SETTINGS_W = 1 + 2 * `RP_WD_TIME_W + `RP_WD_BASE_W + `RP_NUM_PRIO +
+      QUEUES_PER_PORT * `RP_PRIO_W;
+  localparam [GQ_W:0] QUEUE_COUNT = (GQ_W + 1)'(NUM_QUEUES);
 
   // ==========================================================================
   // Drop mode
@@ -43,13 +53,22 @@ module rp_pfcwd_chk #(
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q_dropmode[q])
         block_needed[(q / QUEUES_PER_PORT) * `RP_NUM_PRIO +
-                     cfg_prio_map[(q % QUEUES_PER_PORT) * `RP_PRIO_W +: `RP_PRIO_W]] = 1'b1;
+                     int'(cfg_prio_map[(q % QUEUES_PER_PORT) * `RP_PRIO_W +: `RP_PRIO_W])] = 1'b1;
     end
   end
 
   a_block_dropmode :
   assert property (@(posedge clk) disable iff (!rst_n) (block_needed & ~xoff_block) == '0)
   else $error("rp_pfcwd: drop-mode queue without xoff_block on its port and priority");
+
+  a_xoff_dropmode :
+  assert property (@(posedge clk) disable iff (!rst_n) (block_needed & xoff_tx) == '0)
+  else $error("rp_pfcwd: XOFF sent for a port and priority with a drop-mode queue");
+
+  a_pick_dropmode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && {1'b0, pick_queue} < QUEUE_COUNT |-> !q_dropmode[pick_queue])
+  else $error("rp_pfcwd: drop-mode queue %0d picked", pick_queue);
 
   a_dropmode_unpaused :
   assert property (@(posedge clk) disable iff (!rst_n) (q_paused & q_dropmode) == '0)
@@ -80,6 +99,97 @@ module rp_pfcwd_chk #(
   a_no_storm_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(cfg_wd_enable) |-> evt_q_storm == '0)
   else $error("rp_pfcwd: storm declared with the watchdog disabled");
+
+  // ==========================================================================
+  // Storm and restore timing
+  // ==========================================================================
+  // Each queue counts the cycles it has been paused, backlogged, unpicked and
+  // watched, the cycles it has been backlogged and unpicked, and the cycles
+  // since its pause was last high. A queue empties only by a pick or a
+  // flush, so a storm needs the detection time of backlog without a pick.
+  // Any change of the watchdog settings starts the counts again. The times
+  // are 64-bit, since a tick count times a time base can pass 2 ** 32.
+  longint                  tick_cycles;
+  longint                  detect_cycles;
+  longint                  detect_earliest;
+  longint                  restore_earliest;
+  longint                  since_setting;
+  logic   [SETTINGS_W-1:0] settings;
+  logic   [SETTINGS_W-1:0] settings_reg;
+  logic                    changed;
+
+  assign tick_cycles = (cfg_wd_timebase <= 1) ? 64'd1 : longint'(cfg_wd_timebase);
+  assign detect_cycles = longint'(cfg_wd_detect) * tick_cycles + 2 * NUM_QUEUES + 2;
+  assign detect_earliest = (cfg_wd_detect == 0) ? 64'd0 :
+      (longint'(cfg_wd_detect) - 1) * tick_cycles + 1;
+  assign restore_earliest = (cfg_wd_restore == 0) ? 64'd0 :
+      (longint'(cfg_wd_restore) - 1) * tick_cycles + 1;
+  assign settings = {
+    cfg_wd_enable, cfg_wd_detect, cfg_wd_restore, cfg_wd_timebase, cfg_lossless_mask, cfg_prio_map
+  };
+  assign changed = settings != settings_reg;
+
+  always_ff @(posedge clk) settings_reg <= settings;
+
+  always_ff @(posedge clk)
+    if (!rst_n || changed) since_setting <= 0;
+    else since_setting <= since_setting + 1;
+
+  genvar q;
+  generate
+    for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
+      localparam PORT = q / QUEUES_PER_PORT;
+      localparam INDEX = q % QUEUES_PER_PORT;
+
+      logic   [`RP_PRIO_W-1:0] prio;
+      logic                    lossless;
+      logic                    paused;
+      logic                    picked;
+      logic                    stalled;
+      longint                  stalled_cycles;
+      longint                  since_idle;
+      longint                  since_pause;
+
+      assign prio = cfg_prio_map[INDEX*`RP_PRIO_W+:`RP_PRIO_W];
+      assign lossless = cfg_lossless_mask[prio];
+      assign paused = pause_rx[PORT*`RP_NUM_PRIO+int'(prio)];
+      assign picked = pick_valid && pick_queue == GQ_W'(q);
+      assign stalled = cfg_wd_enable && lossless && paused && q_nonempty[q] && !q_dropmode[q] &&
+          !picked;
+
+      always_ff @(posedge clk)
+        if (!rst_n || changed) begin
+          stalled_cycles <= 0;
+          since_idle     <= 0;
+          since_pause    <= 0;
+        end else begin
+          stalled_cycles <= stalled ? stalled_cycles + 1 : 0;
+          since_idle     <= (picked || !q_nonempty[q]) ? 0 : since_idle + 1;
+          since_pause    <= paused ? 0 : since_pause + 1;
+        end
+
+      a_storm_late :
+      assert property (@(posedge clk) disable iff (!rst_n) stalled_cycles <= detect_cycles)
+      else $error("rp_pfcwd: queue %0d stalled %0d cycles without a storm", q, stalled_cycles);
+
+      a_storm_early :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          evt_q_storm[q] && since_setting > since_idle |-> since_idle >= detect_earliest)
+      else $error("rp_pfcwd: queue %0d stormed %0d cycles after a pick or empty", q, since_idle);
+
+      logic watched_before;
+      always_ff @(posedge clk) watched_before <= lossless && q_nonempty[q];
+
+      a_storm_watched :
+      assert property (@(posedge clk) disable iff (!rst_n) evt_q_storm[q] |-> watched_before)
+      else $error("rp_pfcwd: storm of queue %0d that was not lossless and backlogged", q);
+
+      a_restore_early :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          evt_q_restore[q] && since_setting > since_pause |-> since_pause >= restore_earliest)
+      else $error("rp_pfcwd: queue %0d restored %0d cycles after a pause", q, since_pause);
+    end
+  endgenerate
 
   // ==========================================================================
   // Scan rate
@@ -135,16 +245,21 @@ module rp_pfcwd_chk #(
 
 endmodule
 
-bind rp_pfcwd rp_pfcwd_chk #(
+// Bound at the top level, where the XOFF output and the picks can be seen
+bind rp_tm rp_pfcwd_chk #(
     .NUM_PORTS      (NUM_PORTS),
     .QUEUES_PER_PORT(QUEUES_PER_PORT),
     .CLASS_GROUPS   (CLASS_GROUPS),
     .NUM_CELLS      (NUM_CELLS),
     .COPY_ENTRIES   (COPY_ENTRIES)
-) u_chk (
+) u_pfcwd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .pause_rx         (pause_rx),
+    .xoff_tx          (xoff_tx),
+    .pick_valid       (pick_valid),
+    .pick_queue       (pick_queue),
+    .q_nonempty       (q_nonempty),
     .q_flush_pending  (q_flush_pending),
     .q_paused         (q_paused),
     .q_dropmode       (q_dropmode),
@@ -152,8 +267,11 @@ bind rp_pfcwd rp_pfcwd_chk #(
     .cfg_lossless_mask(cfg_lossless_mask),
     .cfg_prio_map     (cfg_prio_map),
     .cfg_wd_enable    (cfg_wd_enable),
+    .cfg_wd_detect    (cfg_wd_detect),
+    .cfg_wd_restore   (cfg_wd_restore),
+    .cfg_wd_timebase  (cfg_wd_timebase),
     .evt_q_storm      (evt_q_storm),
     .evt_q_restore    (evt_q_restore),
-    .fast_scan        (fast_scan),
-    .scan_global      (scan_global)
+    .fast_scan        (u_pfcwd.fast_scan),
+    .scan_global      (u_pfcwd.scan_global)
 );

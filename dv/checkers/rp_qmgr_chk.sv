@@ -45,9 +45,11 @@ module rp_qmgr_chk #(
     m_det_ready,
     m_det_qd,
     m_det_count,
+    q_dropmode,
     q_head_valid,
     q_nonempty,
     q_inflight,
+    q_flush_pending,
     evt_q_flush_drop,
     head_qd,
     head_valid,
@@ -58,7 +60,12 @@ module rp_qmgr_chk #(
     cell_count,
     byte_count,
     rsp_tag_valid_reg,
-    rsp_tag_copy_reg
+    rsp_tag_copy_reg,
+    app_wait_dec_reg,
+    app_drop_fire,
+    det_grant,
+    drop_queue_reg,
+    drop_left_reg
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -108,9 +115,11 @@ module rp_qmgr_chk #(
   input logic                                  m_det_ready;
   input logic [QD_W-1:0]                       m_det_qd;
   input logic [CNT_W-1:0]                      m_det_count;
+  input logic [NUM_QUEUES-1:0]                 q_dropmode;
   input logic [NUM_QUEUES-1:0]                 q_head_valid;
   input logic [NUM_QUEUES-1:0]                 q_nonempty;
   input logic [NUM_QUEUES-1:0]                 q_inflight;
+  input logic [NUM_QUEUES-1:0]                 q_flush_pending;
   input logic [NUM_QUEUES-1:0]                 evt_q_flush_drop;
   input logic [NUM_QUEUES*QD_W-1:0]            head_qd;
   input logic [NUM_QUEUES-1:0]                 head_valid;
@@ -122,6 +131,11 @@ module rp_qmgr_chk #(
   input logic [NUM_QUEUES*QBYTES_W-1:0]        byte_count;
   input logic [RSP_LAT-1:0]                    rsp_tag_valid_reg;
   input logic [RSP_LAT-1:0]                    rsp_tag_copy_reg;
+  input logic [NUM_QUEUES-1:0]                 app_wait_dec_reg;
+  input logic                                  app_drop_fire;
+  input logic [NUM_QUEUES-1:0]                 det_grant;
+  input logic [GQ_W-1:0]                       drop_queue_reg;
+  input logic [CNT_W-1:0]                      drop_left_reg;
   // verilog_format: on
 
   // ==========================================================================
@@ -227,9 +241,26 @@ module rp_qmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(evt_q_flush_drop))
   else $error("more than one flush drop event in a cycle");
 
-  a_flush_drop_release :
-  assert property (@(posedge clk) disable iff (!rst_n) |evt_q_flush_drop |-> erf_valid)
-  else $error("flush drop event without an egress release");
+  // ==========================================================================
+  // Drop mode and flush
+  // ==========================================================================
+  a_pick_dropmode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && {1'b0, pick_queue} < QUEUE_COUNT |->
+      !q_dropmode[pick_queue] && !q_flush_pending[pick_queue])
+  else $error("pick of queue %0d in drop mode", pick_queue);
+
+  a_flush_pending_dropmode :
+  assert property (@(posedge clk) disable iff (!rst_n) (q_flush_pending & ~q_dropmode) == '0)
+  else $error("flush pending outside drop mode");
+
+  a_flush_release :
+  assert property (@(posedge clk) disable iff (!rst_n) |det_grant |=> erf_valid && m_det_valid)
+  else $error("detached list without its egress release");
+
+  a_det_count_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_det_valid |-> m_det_count != '0)
+  else $error("detached list with a count of zero");
 
   // ==========================================================================
   // Per-queue invariants
@@ -279,6 +310,42 @@ module rp_qmgr_chk #(
       a_head_or_inflight :
       assert property (@(posedge clk) disable iff (!rst_n) !(head_valid[q] && q_inflight[q]))
       else $error("queue %0d both holds a head and awaits one", q);
+
+      // A waiting link write was presented before drop mode and still links.
+      // The count of the previous cycle is kept in a register, because
+      // $past of this int is misread by Verilator.
+      int packets_before;
+      always_ff @(posedge clk) packets_before <= packets;
+
+      a_flush_no_append :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          q_flush_pending[q] && !app_wait_dec_reg[q] |=> packets <= packets_before)
+      else $error("queue %0d took an append while its flush was pending", q);
+
+      a_flush_leaves_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          det_grant[q] |=> packets == 0 && !q_nonempty[q] && !q_head_valid[q] && !q_inflight[q])
+      else $error("queue %0d not empty after its list was detached", q);
+
+      a_drop_mode_no_head :
+      assert property (@(posedge clk) disable iff (!rst_n) q_flush_pending[q] |-> !q_head_valid[q])
+      else $error("queue %0d shows a head while its flush is pending", q);
+
+      // Every flushed entry and every drop-mode append owes one drop event
+      int owed;
+      int owed_here;
+      assign owed_here = ((drop_queue_reg == GQ_W'(q)) ? int'(drop_left_reg) : 0) +
+          (evt_q_flush_drop[q] ? 1 : 0);
+
+      always_ff @(posedge clk)
+        if (!rst_n) owed <= 0;
+        else
+          owed <= owed + (det_grant[q] ? packets : 0) +
+              ((app_drop_fire && s_app_queue == GQ_W'(q)) ? 1 : 0) - (evt_q_flush_drop[q] ? 1 : 0);
+
+      a_drop_events :
+      assert property (@(posedge clk) disable iff (!rst_n) owed == owed_here)
+      else $error("queue %0d owes %0d drop events, %0d pending", q, owed, owed_here);
 
       a_prefetch_unneeded :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -281,11 +281,14 @@ module tb_qmgr #(
   int                            tail_writes;
   int                            flushes;
   int                            drop_appends;
+  int                            drops_owed             [   NUM_QUEUES];
   int                            flush_drop_events;
   int                            status_checks;
   int                            hidden_heads;
   int                            hidden_by_append;
   int                            app_stalled_queue = -1;
+  bit                            app_keeps_link;
+  int                            links_over_storm;
   longint                        focus_first;
   longint                        focus_last;
   int                            focus_picks;
@@ -368,6 +371,14 @@ module tb_qmgr #(
   // ==========================================================================
   // Model reset
   // ==========================================================================
+  // Every flushed entry and every drop-mode append gives one drop event
+  function automatic int drops_pending();
+    int sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++)
+    sum += (drops_owed[q] < 0) ? -drops_owed[q] : drops_owed[q];
+    return sum;
+  endfunction
+
   function automatic void clear_model();
     cell_pool.delete();
     for (int c = 0; c < NUM_CELLS; c++) cell_pool.push_back(CELL_W'(c));
@@ -379,6 +390,7 @@ module tb_qmgr #(
       ha_cycle[q]        = -100;
       quiet_until[q]     = 0;
       dm[q]              = 1'b0;
+      drops_owed[q]      = 0;
       flush_seen[q]      = 1'b0;
       flush_erf[q]       = 1'b0;
       last_pick_cycle[q] = -100;
@@ -387,7 +399,8 @@ module tb_qmgr #(
       picked_tail[q]     = '0;
     end
     app_entry = null;
-    pick_was  = 1'b0;
+    app_keeps_link = 1'b0;
+    pick_was = 1'b0;
     ltw_expect.delete();
     deq_jobs.delete();
     erp_expect.delete();
@@ -442,6 +455,8 @@ module tb_qmgr #(
     bit          found;
     bit          expect_valid;
     bit          slack;
+    bit          keeps_link;
+    bit          link_waiting;
 
     hs_app = s_app_valid && s_app_ready;
     hs_ltw = m_ltw_valid && m_ltw_ready;
@@ -587,8 +602,12 @@ module tb_qmgr #(
       e = app_entry;
       app_entry = null;
       appends_total++;
-      if (dm[q]) begin
+      keeps_link = app_keeps_link;
+      app_keeps_link = 1'b0;
+      if (dm[q] && keeps_link) links_over_storm++;
+      if (dm[q] && !keeps_link) begin
         drop_appends++;
+        drops_owed[q]++;
         item       = new();
         item.queue = q;
         item.cells = e.ncells;
@@ -748,6 +767,7 @@ module tb_qmgr #(
         item       = new();
         item.queue = k;
         item.cells = queue_cells(k);
+        drops_owed[k] += entries[k].size();
         for (int i = 0; i < entries[k].size(); i++) retire(entries[k][i]);
         if (!flush_erf[k]) erf_expect.push_back(item);
         entries[k].delete();
@@ -756,6 +776,8 @@ module tb_qmgr #(
         fail($sformatf("detached list qd %h count %0d not expected", m_det_qd, m_det_count));
     end
     flush_drop_events += $countones(evt_q_flush_drop);
+    // Drop events of a flush may start before the detached list is taken
+    for (int k = 0; k < NUM_QUEUES; k++) if (evt_q_flush_drop[k]) drops_owed[k]--;
 
     // ------------------------------------------------------------------------
     // Ideal dequeue: head advances read from the link RAM
@@ -792,17 +814,22 @@ module tb_qmgr #(
     // ------------------------------------------------------------------------
     // Drop mode changes
     // ------------------------------------------------------------------------
+    // A storm may come while an append to its queue waits for its link
+    // write. That append still links, and the flush waits for it.
     if (chance(dm_pct) || dm_pct == 0) begin
       q = active[rnd(ACTIVE_QUEUES)];
-      if (!(s_app_valid && !hs_app && int'(s_app_queue) == q)
+      link_waiting = s_app_valid && !hs_app && int'(s_app_queue) == q && !dm[q];
+      if (!(s_app_valid && !hs_app && int'(s_app_queue) == q && !link_waiting)
           && !(pick_valid && int'(pick_queue) == q)) begin
         if (!dm[q] && dm_pct != 0 && entries[q].size() != 0 && cycle >= quiet_until[q]) begin
-          dm[q]         = 1'b1;
-          flush_seen[q] = 1'b0;
-          flush_erf[q]  = 1'b0;
-          dm_cycle[q]   = cycle;
+          app_keeps_link = link_waiting;
+          dm[q]          = 1'b1;
+          flush_seen[q]  = 1'b0;
+          flush_erf[q]   = 1'b0;
+          dm_cycle[q]    = cycle;
           q_dropmode[q] <= 1'b1;
-        end else if (dm[q] && flush_seen[q] && !q_flush_pending[q] && cycle > dm_cycle[q] + 8) begin
+        end else if (dm[q] && flush_seen[q] && !q_flush_pending[q] && cycle > dm_cycle[q] + 8
+                     && !link_waiting && !(s_app_valid && !hs_app && int'(s_app_queue) == q)) begin
           dm[q]          = 1'b0;
           quiet_until[q] = cycle + 3;
           q_dropmode[q] <= 1'b0;
@@ -877,11 +904,14 @@ module tb_qmgr #(
     int guard = 0;
     app_pct = 0;
     dm_pct  = 0;
-    while ((total_entries() != 0 || busy()) && guard < 100000) begin
+    while ((total_entries() != 0 || busy() || drops_pending() != 0) && guard < 100000) begin
       @(negedge clk);
       guard++;
     end
     wait_cycles(8);
+    if (drops_pending() != 0)
+      fail($sformatf("%s: drop events off by %0d from the flushed entries", label, drops_pending()
+           ));
     if (total_entries() != 0 || busy())
       fail($sformatf(
            "%s: %0d entries left, links %0d, jobs %0d, erp %0d, erf %0d, det %0d",
@@ -993,6 +1023,7 @@ module tb_qmgr #(
     if (hidden_heads != 0) fail($sformatf("queue heads hidden %0d times", hidden_heads));
     $display("flushes %0d drop-mode appends %0d flush-drop events %0d status checks %0d", flushes,
              drop_appends, flush_drop_events, status_checks);
+    $display("appends linked into a queue that stormed while they waited %0d", links_over_storm);
     if (same_cycle_pairs == 0 || only_entry_pairs == 0 || append_then_pick == 0
         || pick_then_append == 0)
       fail("append and pick never met");
