@@ -30,7 +30,8 @@ SLOW_LIBS       = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                   $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib
+MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.lib \
+                  $(LIB_DIR)/fakeregfile_64x64.lib
 
 # One check: prints PASS or FAIL with its name and sets status on failure.
 # $(call check,NAME,LOG,COMMAND)

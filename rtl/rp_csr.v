@@ -234,6 +234,7 @@ module rp_csr #(
   // The address is taken in the setup phase and the access is performed in
   // the first access cycle, with PREADY one cycle later.
   reg  [ADDR_W-1:0] addr_reg;
+  reg               setup_seen_reg;
   reg               pready_reg;
   reg               pslverr_reg;
   reg  [DATA_W-1:0] prdata_reg;
@@ -246,6 +247,10 @@ module rp_csr #(
   wire [DATA_W-1:0] write_word;  // no field reaches the top bits
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [DATA_W-1:0] read_value;
+  wire [DATA_W-1:0] count_value;
+  wire [DATA_W-1:0] traffic_count;
+  wire [DATA_W-1:0] watchdog_count;
+  wire              count_hit;
   reg               addr_mapped;
   reg               addr_read_only;
   wire              access_error;
@@ -255,7 +260,7 @@ module rp_csr #(
   assign bus_access = s_apb_psel & s_apb_penable & ~pready_reg;
   assign bus_write = bus_access & s_apb_pwrite;
   assign bus_read = bus_access & ~s_apb_pwrite;
-  assign access_error = ~addr_mapped | (s_apb_pwrite & addr_read_only);
+  assign access_error = ~addr_mapped | (s_apb_pwrite & addr_read_only) | ~setup_seen_reg;
   assign write_ok = bus_write & ~access_error;
   assign strobe_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -264,6 +269,12 @@ module rp_csr #(
   always @(posedge clk) begin
     if (!rst_n) addr_reg <= {ADDR_W{1'b0}};
     else if (bus_setup) addr_reg <= {s_apb_paddr[ADDR_W-1:2], 2'b00};
+  end
+
+  // An access whose setup phase fell in reset is refused
+  always @(posedge clk) begin
+    if (!rst_n) setup_seen_reg <= 1'b0;
+    else if (bus_setup | setup_seen_reg) setup_seen_reg <= bus_setup;
   end
 
   always @(posedge clk) begin
@@ -277,7 +288,8 @@ module rp_csr #(
       prdata_reg  <= {DATA_W{1'b0}};
     end else if (bus_access) begin
       pslverr_reg <= access_error;
-      prdata_reg  <= (bus_read & ~access_error) ? read_value : {DATA_W{1'b0}};
+      prdata_reg  <= (bus_read & ~access_error) ? (count_hit ? count_value : read_value) :
+          {DATA_W{1'b0}};
     end
   end
 
@@ -291,25 +303,26 @@ module rp_csr #(
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  wire       hit_profile;
-  wire       hit_prio_map;
-  wire       hit_cal_slot;
-  wire       hit_pg_profile;
-  wire       hit_g_quantum;
-  wire       hit_q_quantum;
-  wire       hit_q_alpha;
-  wire       hit_q_mark;
-  wire       hit_q_drops;
-  wire       hit_q_marks;
-  wire       hit_q_storms;
-  wire       hit_q_restores;
-  wire       hit_queue;
-  wire [1:0] profile_index;
-  wire [1:0] profile_field;
-  wire [5:0] slot_index;
-  wire [7:0] port_index;
-  wire [8:0] group_index;
-  wire [7:0] queue_index;
+  wire            hit_profile;
+  wire            hit_prio_map;
+  wire            hit_cal_slot;
+  wire            hit_pg_profile;
+  wire            hit_g_quantum;
+  wire            hit_q_quantum;
+  wire            hit_q_alpha;
+  wire            hit_q_mark;
+  wire            hit_q_drops;
+  wire            hit_q_marks;
+  wire            hit_q_storms;
+  wire            hit_q_restores;
+  wire            hit_queue;
+  wire [GQ_W-1:0] queue_select;
+  wire [     1:0] profile_index;
+  wire [     1:0] profile_field;
+  wire [     5:0] slot_index;
+  wire [     7:0] port_index;
+  wire [     8:0] group_index;
+  wire [     7:0] queue_index;
 
   assign profile_index = addr_reg[5:4];
   assign profile_field = addr_reg[3:2];
@@ -317,6 +330,7 @@ module rp_csr #(
   assign port_index = addr_reg[9:2];
   assign group_index = addr_reg[10:2];
   assign queue_index = addr_reg[9:2];
+  assign queue_select = queue_index[GQ_W-1:0];
 
   assign hit_profile = (addr_reg[15:6] == BLOCK_PROFILE);
   assign hit_prio_map = (addr_reg[15:8] == PAGE_PRIO_MAP) & ({26'd0, slot_index} < QUEUES_PER_PORT);
@@ -637,15 +651,11 @@ module rp_csr #(
   endgenerate
 
   // ==========================================================================
-  // Queue configuration and counters
+  // Queue configuration
   // ==========================================================================
   wire [DATA_W-1:0] q_quantum_word[0:QUEUE_SLOTS-1];
   wire [DATA_W-1:0] q_alpha_word[0:QUEUE_SLOTS-1];
   wire [DATA_W-1:0] q_mark_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_drops_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_marks_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_storms_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_restores_word[0:QUEUE_SLOTS-1];
 
   genvar queue;
   generate
@@ -654,10 +664,6 @@ module rp_csr #(
       wire [  QUANTUM_W-1:0] quantum;
       wire [`RP_ALPHA_W-1:0] alpha;
       wire [      CNT_W-1:0] mark;
-      wire [    COUNT_W-1:0] drops_count;
-      wire [    COUNT_W-1:0] marks_count;
-      wire [    COUNT_W-1:0] storms_count;
-      wire [    COUNT_W-1:0] restores_count;
 
       assign selected = write_ok & (queue_index == queue);
 
@@ -667,28 +673,15 @@ module rp_csr #(
           .RESET_ALPHA  (RESET_ALPHA),
           .RESET_MARK   (RESET_MARK)
       ) u_queue (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .write_word    (write_word),
-          .write_quantum (selected & hit_q_quantum),
-          .write_alpha   (selected & hit_q_alpha),
-          .write_mark    (selected & hit_q_mark),
-          .clear_drops   (selected & hit_q_drops),
-          .clear_marks   (selected & hit_q_marks),
-          .clear_storms  (selected & hit_q_storms),
-          .clear_restores(selected & hit_q_restores),
-          .evt_drop      (evt_q_drop[queue]),
-          .evt_flush_drop(evt_q_flush_drop[queue]),
-          .evt_mark      (evt_q_mark[queue]),
-          .evt_storm     (evt_q_storm[queue]),
-          .evt_restore   (evt_q_restore[queue]),
-          .quantum       (quantum),
-          .alpha         (alpha),
-          .mark          (mark),
-          .drops         (drops_count),
-          .marks         (marks_count),
-          .storms        (storms_count),
-          .restores      (restores_count)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_word   (write_word),
+          .write_quantum(selected & hit_q_quantum),
+          .write_alpha  (selected & hit_q_alpha),
+          .write_mark   (selected & hit_q_mark),
+          .quantum      (quantum),
+          .alpha        (alpha),
+          .mark         (mark)
       );
 
       assign cfg_q_quantum[queue*QUANTUM_W+:QUANTUM_W] = quantum;
@@ -698,24 +691,90 @@ module rp_csr #(
       assign q_quantum_word[queue] = {{(DATA_W - QUANTUM_W) {1'b0}}, quantum};
       assign q_alpha_word[queue] = {{(DATA_W - `RP_ALPHA_W) {1'b0}}, alpha};
       assign q_mark_word[queue] = {{(DATA_W - CNT_W) {1'b0}}, mark};
-      assign q_drops_word[queue] = drops_count;
-      assign q_marks_word[queue] = marks_count;
-      assign q_storms_word[queue] = storms_count;
-      assign q_restores_word[queue] = restores_count;
     end
   endgenerate
 
   generate
     for (queue = NUM_QUEUES; queue < QUEUE_SLOTS; queue = queue + 1) begin : g_queue_pad
-      assign q_quantum_word[queue]  = {DATA_W{1'b0}};
-      assign q_alpha_word[queue]    = {DATA_W{1'b0}};
-      assign q_mark_word[queue]     = {DATA_W{1'b0}};
-      assign q_drops_word[queue]    = {DATA_W{1'b0}};
-      assign q_marks_word[queue]    = {DATA_W{1'b0}};
-      assign q_storms_word[queue]   = {DATA_W{1'b0}};
-      assign q_restores_word[queue] = {DATA_W{1'b0}};
+      assign q_quantum_word[queue] = {DATA_W{1'b0}};
+      assign q_alpha_word[queue]   = {DATA_W{1'b0}};
+      assign q_mark_word[queue]    = {DATA_W{1'b0}};
     end
   endgenerate
+
+  // ==========================================================================
+  // Queue counters
+  // ==========================================================================
+  // Drops and marks share one RAM word per queue, storms and restores
+  // another. A read gives its queue to the RAM in the setup phase, straight
+  // from the bus, so that the count is ready in the access cycle.
+  wire [             5:0] setup_block;
+  wire [             7:0] setup_queue;
+  wire                    setup_in_range;
+  wire                    setup_traffic;
+  wire                    setup_watchdog;
+  wire                    count_read;
+  wire [        GQ_W-1:0] count_queue;
+  wire [NUM_QUEUES*2-1:0] drop_inc;
+
+  assign setup_block = s_apb_paddr[15:10];
+  assign setup_queue = s_apb_paddr[9:2];
+  assign setup_in_range = ({24'd0, setup_queue} < NUM_QUEUES);
+  assign count_read = rst_n & bus_setup & ~s_apb_pwrite & setup_in_range;
+  assign setup_traffic = count_read & ((setup_block == BLOCK_Q_DROPS) |
+      (setup_block == BLOCK_Q_MARKS));
+  assign setup_watchdog = count_read & ((setup_block == BLOCK_Q_STORMS) |
+      (setup_block == BLOCK_Q_RESTORES));
+  assign count_queue = setup_queue[GQ_W-1:0];
+
+  // Counter reads bypass the register mux, which also feeds the strobe merge
+  assign count_hit = hit_q_drops | hit_q_marks | hit_q_storms | hit_q_restores;
+  assign count_value = (hit_q_drops | hit_q_marks) ? traffic_count : watchdog_count;
+
+  // Admission drops and drop-mode append drops can meet in one cycle
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_drop_inc
+      assign drop_inc[queue*2+:2] = {
+        evt_q_drop[queue] & evt_q_flush_drop[queue], evt_q_drop[queue] ^ evt_q_flush_drop[queue]
+      };
+    end
+  endgenerate
+
+  rp_csr_count #(
+      .NUM_QUEUES (NUM_QUEUES),
+      .FIRST_RATE (2),
+      .SECOND_RATE(1)
+  ) u_traffic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_inc   (drop_inc),
+      .second_inc  (evt_q_mark),
+      .read_en     (setup_traffic),
+      .read_queue  (count_queue),
+      .read_second (setup_block == BLOCK_Q_MARKS),
+      .read_count  (traffic_count),
+      .clear_en    (write_ok & (hit_q_drops | hit_q_marks)),
+      .clear_queue (queue_select),
+      .clear_second(hit_q_marks)
+  );
+
+  rp_csr_count #(
+      .NUM_QUEUES (NUM_QUEUES),
+      .FIRST_RATE (1),
+      .SECOND_RATE(1)
+  ) u_watchdog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_inc   (evt_q_storm),
+      .second_inc  (evt_q_restore),
+      .read_en     (setup_watchdog),
+      .read_queue  (count_queue),
+      .read_second (setup_block == BLOCK_Q_RESTORES),
+      .read_count  (watchdog_count),
+      .clear_en    (write_ok & (hit_q_storms | hit_q_restores)),
+      .clear_queue (queue_select),
+      .clear_second(hit_q_restores)
+  );
 
   // ==========================================================================
   // Block counters
@@ -762,12 +821,10 @@ module rp_csr #(
   // ==========================================================================
   // Array reads use the low index bits only, and the hit flags exclude
   // indexes past each array's end.
-  wire [       GQ_W-1:0] queue_select;
   wire [     PORT_W-1:0] port_select;
   wire [GROUP_SEL_W-1:0] group_select;
   wire [      QID_W-1:0] prio_select;
 
-  assign queue_select = queue_index[GQ_W-1:0];
   assign port_select  = port_index[PORT_W-1:0];
   assign group_select = group_index[GROUP_SEL_W-1:0];
   assign prio_select  = slot_index[QID_W-1:0];
@@ -803,10 +860,6 @@ module rp_csr #(
         if (hit_q_quantum) read_value = q_quantum_word[queue_select];
         if (hit_q_alpha) read_value = q_alpha_word[queue_select];
         if (hit_q_mark) read_value = q_mark_word[queue_select];
-        if (hit_q_drops) read_value = q_drops_word[queue_select];
-        if (hit_q_marks) read_value = q_marks_word[queue_select];
-        if (hit_q_storms) read_value = q_storms_word[queue_select];
-        if (hit_q_restores) read_value = q_restores_word[queue_select];
       end
     endcase
   end

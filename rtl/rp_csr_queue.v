@@ -1,5 +1,5 @@
 // ============================================================================
-// rp_csr_queue.v : one queue's configuration and counters
+// rp_csr_queue.v : one queue's scheduler and threshold settings
 // ============================================================================
 `include "rp_tm_defs.vh"
 
@@ -19,31 +19,15 @@ module rp_csr_queue #(
     input wire                      write_quantum,
     input wire                      write_alpha,
     input wire                      write_mark,
-    input wire                      clear_drops,
-    input wire                      clear_marks,
-    input wire                      clear_storms,
-    input wire                      clear_restores,
-
-    // events
-    input wire evt_drop,
-    input wire evt_flush_drop,
-    input wire evt_mark,
-    input wire evt_storm,
-    input wire evt_restore,
 
     // register values
-    output wire [ `RP_QUANTUM_W-1:0] quantum,
-    output wire [   `RP_ALPHA_W-1:0] alpha,
-    output wire [        MARK_W-1:0] mark,
-    output wire [`RP_APB_DATA_W-1:0] drops,
-    output wire [`RP_APB_DATA_W-1:0] marks,
-    output wire [`RP_APB_DATA_W-1:0] storms,
-    output wire [`RP_APB_DATA_W-1:0] restores
+    output wire [`RP_QUANTUM_W-1:0] quantum,
+    output wire [  `RP_ALPHA_W-1:0] alpha,
+    output wire [       MARK_W-1:0] mark
 );
 
   localparam QUANTUM_W = `RP_QUANTUM_W;
   localparam ALPHA_W = `RP_ALPHA_W;
-  localparam COUNT_W = `RP_APB_DATA_W;
 
   // ==========================================================================
   // Configuration
@@ -70,53 +54,5 @@ module rp_csr_queue #(
   assign quantum = quantum_reg;
   assign alpha   = alpha_reg;
   assign mark    = mark_reg;
-
-  // ==========================================================================
-  // Counters
-  // ==========================================================================
-  // Admission drops and drop-mode append drops can meet in one cycle
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(2)
-  ) u_drops (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  ({evt_drop & evt_flush_drop, evt_drop ^ evt_flush_drop}),
-      .clear(clear_drops),
-      .count(drops)
-  );
-
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_marks (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_mark),
-      .clear(clear_marks),
-      .count(marks)
-  );
-
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_storms (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_storm),
-      .clear(clear_storms),
-      .count(storms)
-  );
-
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_restores (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_restore),
-      .clear(clear_restores),
-      .count(restores)
-  );
 
 endmodule

@@ -29,5 +29,7 @@ rp_sched.v
 rp_pfcwd.v
 rp_csr_counter.v
 rp_csr_queue.v
+rp_csr_ram.v
+rp_csr_count.v
 rp_csr.v
 rp_tm.v
