@@ -12,8 +12,9 @@ SIM_BUILD     = poppy sim --lint-only -f {filelist} --top {top}
 # ============================================================================
 # Elaboration check
 # ============================================================================
-# The macro black box is trusted and kept as an instance.
-ELAB_OPTIONS  = --rules chip --no-latches --ours syn/fakeram7_2048x39.v --empty-blackboxes
+# The macro black boxes are trusted and kept as instances.
+ELAB_OPTIONS  = --rules chip --no-latches --ours syn/fakeram7_2048x39.v \
+                --ours syn/fakeregfile_128x64.v --ours syn/fakeregfile_64x64.v --empty-blackboxes
 
 # $(call elab_command,TOP,FILELIST)
 elab_command  = gatesyn lint --top $(1) $(ELAB_OPTIONS) -f $(2)
