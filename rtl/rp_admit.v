@@ -128,6 +128,7 @@ module rp_admit #(
   reg [    NUM_PG*CNT_W-1:0] shared_used_reg;
   reg [    NUM_PG*CNT_W-1:0] hdrm_used_reg;
   reg [           CNT_W-1:0] shared_total_reg;
+  reg [           REL_W-1:0] shared_pend_reg;
   reg [NUM_QUEUES*CNT_W-1:0] qused_reg;
   reg [      COPY_CNT_W-1:0] copies_used_reg;
   reg [          NUM_PG-1:0] buf_xoff_reg;
@@ -148,6 +149,7 @@ module rp_admit #(
 
   reg                      req_valid_reg;
   reg [         LEN_W-1:0] req_length_reg;
+  reg [        PROF_W-1:0] req_prof_reg;
   reg [        PORT_W-1:0] req_port_reg;
   reg [        PRIO_W-1:0] req_prio_reg;
   reg [     NUM_PORTS-1:0] req_dest_reg;
@@ -166,9 +168,15 @@ module rp_admit #(
       enq_queue_reg  <= s_enq_queue;
     end
 
-  // Request delay
-  // Releases reach the counters one cycle after they arrive, so requests take
-  // one extra stage here to meet them in the same order as at the ports.
+  // Profile lookup
+  // The profile index is registered a stage ahead of the limits it selects,
+  // because the group mux and the limit arithmetic do not fit one cycle. The
+  // stage also delays requests to meet releases, which reach the counters one
+  // cycle after they arrive, in the same order as at the ports.
+  wire enq_port_bad = ({1'b0, enq_port_reg} >= NUM_PORTS[PORT_W:0]);
+  wire [PGI_W-1:0] enq_grp = enq_port_bad ? {PGI_W{1'b0}} : {enq_port_reg, enq_prio_reg};
+  wire [PROF_W-1:0] enq_prof = cfg_pg_prof[enq_grp*PROF_W+:PROF_W];
+
   always @(posedge clk)
     if (!rst_n) req_valid_reg <= 1'b0;
     else if (advance) req_valid_reg <= enq_valid_reg;
@@ -176,6 +184,7 @@ module rp_admit #(
   always @(posedge clk)
     if (advance & enq_valid_reg) begin
       req_length_reg <= enq_length_reg;
+      req_prof_reg   <= enq_prof;
       req_port_reg   <= enq_port_reg;
       req_prio_reg   <= enq_prio_reg;
       req_dest_reg   <= enq_dest_reg;
@@ -276,13 +285,21 @@ module rp_admit #(
   wire req_malformed = req_len_bad | req_port_bad | req_queue_bad | ~|req_dest_clean;
 
   wire [PGI_W-1:0] req_grp = req_port_bad ? {PGI_W{1'b0}} : {req_port_reg, req_prio_reg};
+  wire [NUM_PG-1:0] req_sel;
+
+  generate
+    for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_req_sel
+      assign req_sel[gp] = (req_grp == gp);
+    end
+  endgenerate
+
   wire [QID_W-1:0] req_qidx = req_queue_bad ? {QID_W{1'b0}} : req_queue_reg[QID_W-1:0];
 
   // Profile
-  wire [PROF_W-1:0] req_prof = cfg_pg_prof[req_grp*PROF_W+:PROF_W];
-  wire [CNT_W-1:0] req_min = cfg_prof_min[req_prof*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] req_hdrm = cfg_prof_hdrm[req_prof*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] req_xoff = cfg_prof_xoff[req_prof*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] req_min = cfg_prof_min[req_prof_reg*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] req_hdrm = cfg_prof_hdrm[req_prof_reg*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] req_xoff = cfg_prof_xoff[req_prof_reg*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] req_xon = cfg_prof_xon[req_prof_reg*CNT_W+:CNT_W];
   wire req_lossless = cfg_lossless_mask[req_prio_reg];
   wire req_q_lossless = cfg_lossless_mask[cfg_prio_map[req_qidx*PRIO_W+:PRIO_W]];
 
@@ -330,6 +347,7 @@ module rp_admit #(
   reg [           PORT_W-1:0] pre_port_reg;
   reg [           PRIO_W-1:0] pre_prio_reg;
   reg [            PGI_W-1:0] pre_grp_reg;
+  reg [           NUM_PG-1:0] pre_sel_reg;
   reg [            QID_W-1:0] pre_queue_reg;
   reg [        NUM_PORTS-1:0] pre_dest_reg;
   reg [        NUM_PORTS-1:0] pre_cand_reg;
@@ -337,6 +355,7 @@ module rp_admit #(
   reg                         pre_q_lossless_reg;
   reg [            CNT_W-1:0] pre_min_reg;
   reg [            CNT_W-1:0] pre_xoff_reg;
+  reg [            CNT_W-1:0] pre_xon_reg;
   reg [            CMP_W-1:0] pre_fit_reg;
   reg [            CMP_W-1:0] pre_sh_full_reg;
   reg [            CMP_W-1:0] pre_sh_part_reg;
@@ -358,6 +377,7 @@ module rp_admit #(
       pre_port_reg       <= req_port_reg;
       pre_prio_reg       <= req_prio_reg;
       pre_grp_reg        <= req_grp;
+      pre_sel_reg        <= req_sel;
       pre_queue_reg      <= req_qidx;
       pre_dest_reg       <= req_dest_clean;
       pre_cand_reg       <= req_cand;
@@ -365,6 +385,7 @@ module rp_admit #(
       pre_q_lossless_reg <= req_q_lossless;
       pre_min_reg        <= req_min;
       pre_xoff_reg       <= req_xoff;
+      pre_xon_reg        <= req_xon;
       pre_fit_reg        <= req_fit;
       pre_sh_full_reg    <= req_sh_full;
       pre_sh_part_reg    <= req_sh_part;
@@ -434,19 +455,49 @@ module rp_admit #(
   // ==========================================================================
   // Committed counts of the group
   // A release reaches these counts at the end of the cycle after it arrives,
-  // which the extra request stage matches.
-  wire [CNT_W-1:0] cur_min_used = min_used_reg[pre_grp_reg*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] cur_shared_used = shared_used_reg[pre_grp_reg*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] cur_hdrm_used = hdrm_used_reg[pre_grp_reg*CNT_W+:CNT_W];
+  // which the extra request stage matches. The group select is one-hot from
+  // the precompute stage, so the reads are AND-OR trees on flops.
+  reg [CNT_W-1:0] cur_min_used, cur_shared_used, cur_hdrm_used;
+  reg cur_xoff;
+
+  always @(*) begin
+    cur_min_used    = {CNT_W{1'b0}};
+    cur_shared_used = {CNT_W{1'b0}};
+    cur_hdrm_used   = {CNT_W{1'b0}};
+    cur_xoff        = 1'b0;
+    for (g = 0; g < NUM_PG; g = g + 1) begin
+      cur_min_used = cur_min_used | (min_used_reg[g*CNT_W+:CNT_W] & {CNT_W{pre_sel_reg[g]}});
+      cur_shared_used = cur_shared_used |
+                        (shared_used_reg[g*CNT_W+:CNT_W] & {CNT_W{pre_sel_reg[g]}});
+      cur_hdrm_used = cur_hdrm_used | (hdrm_used_reg[g*CNT_W+:CNT_W] & {CNT_W{pre_sel_reg[g]}});
+      cur_xoff = cur_xoff | (buf_xoff_reg[g] & pre_sel_reg[g]);
+    end
+  end
 
   wire signed [CMP_W-1:0] cur_min_s = {{(CMP_W - CNT_W) {1'b0}}, cur_min_used};
   wire signed [CMP_W-1:0] cur_shared_s = {{(CMP_W - CNT_W) {1'b0}}, cur_shared_used};
   wire signed [CMP_W-1:0] cur_hdrm_s = {{(CMP_W - CNT_W) {1'b0}}, cur_hdrm_used};
-  wire signed [CMP_W-1:0] cur_total_s = {{(CMP_W - CNT_W) {1'b0}}, shared_total_reg};
+
+  // Pool total without the cells released last cycle
+  // verilator lint_off UNUSEDSIGNAL
+  // The total never falls below the cells pending, so the top bit is zero.
+  wire [ARITH_W-1:0] cur_total_w = {{(ARITH_W - CNT_W) {1'b0}}, shared_total_reg} -
+                                   {{(ARITH_W - REL_W) {1'b0}}, shared_pend_reg};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [CNT_W-1:0] cur_total = cur_total_w[CNT_W-1:0];
+  wire signed [CMP_W-1:0] cur_total_s = {{(CMP_W - CNT_W) {1'b0}}, cur_total};
   wire signed [CMP_W-1:0] cur_total_min_s = cur_total_s + cur_min_s;
   wire signed [CMP_W-1:0] cur_hdrm_min_s = cur_hdrm_s + cur_min_s;
   wire signed [CMP_W-1:0] lim_min_s = {{(CMP_W - CNT_W) {1'b0}}, pre_min_reg};
   wire signed [CMP_W-1:0] lim_xoff_s = {{(CMP_W - CNT_W) {1'b0}}, pre_xoff_reg};
+  wire signed [CMP_W-1:0] lim_xon_s = {{(CMP_W - CNT_W) {1'b0}}, pre_xon_reg};
+
+  // XOFF held from the last cycle
+  // The level register follows the counts a cycle late, so its clear condition
+  // is taken again on the counts the decision sees. Only the set condition
+  // depends on the charges in flight, because a charge never clears XOFF.
+  wire xoff_clear_now = (cur_shared_s <= lim_xon_s) & (cur_hdrm_used == {CNT_W{1'b0}});
+  wire xoff_kept = cur_xoff & ~xoff_clear_now;
 
   // Charges held in the commit stage
   wire commit_same_grp = commit_live & (dec_grp_reg == pre_grp_reg);
@@ -490,7 +541,7 @@ module rp_admit #(
       wire hdrm_part = cur_hdrm_min_s <= $signed(pre_hd_part_reg) - extra_hdrm_s - extra_min_s;
       wire shared_ok = above_min ? shared_full : shared_part;
       wire hdrm_ok = above_min ? hdrm_full : hdrm_part;
-      wire xoff_now = buf_xoff_reg[pre_grp_reg] | (cur_shared_s >= lim_xoff_s - extra_shared_s) |
+      wire xoff_now = xoff_kept | (cur_shared_s >= lim_xoff_s - extra_shared_s) |
                       (cur_hdrm_used != {CNT_W{1'b0}}) | (extra_hdrm != {NCELL_W{1'b0}});
 
       wire place_shared = ~fits & shared_ok & (~pre_lossless_reg | ~xoff_now);
@@ -515,7 +566,7 @@ module rp_admit #(
                                  dec_ncells_reg : {NCELL_W{1'b0}};
 
         wire [THR_W-1:0] qused_w = {{(THR_W - CNT_W) {1'b0}}, qused};
-        wire [THR_W-1:0] total_w = {{(THR_W - CNT_W) {1'b0}}, shared_total_reg};
+        wire [THR_W-1:0] total_w = {{(THR_W - CNT_W) {1'b0}}, cur_total};
         wire [THR_W-1:0] extra_q_w = {{(THR_W - NCELL_W) {1'b0}}, extra_q};
         wire [THR_W-1:0] extra_total_w = {{(THR_W - NCELL_W) {1'b0}}, extra_total};
 
@@ -544,14 +595,6 @@ module rp_admit #(
     end
   endgenerate
 
-  wire [NUM_PG-1:0] pre_sel;
-
-  generate
-    for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_pre_sel
-      assign pre_sel[gp] = (pre_grp_reg == gp);
-    end
-  endgenerate
-
   wire dec_pick = commit_pass;
   wire dec_well_formed = ~pre_malformed_reg;
   wire [NUM_PORTS-1:0] picked_adm = variant_adm[dec_pick*NUM_PORTS+:NUM_PORTS];
@@ -577,7 +620,7 @@ module rp_admit #(
       dec_port_reg      <= pre_port_reg;
       dec_prio_reg      <= pre_prio_reg;
       dec_grp_reg       <= pre_grp_reg;
-      dec_sel_reg       <= pre_sel;
+      dec_sel_reg       <= pre_sel_reg;
       dec_queue_reg     <= pre_queue_reg;
       dec_dest_reg      <= pre_dest_reg;
       dec_lossless_reg  <= pre_lossless_reg;
@@ -694,7 +737,6 @@ module rp_admit #(
   wire irw_on_ird = irw_valid_reg & ird_valid_reg & (irw_grp == ird_grp);
 
   wire charge_slot = commit_live;
-  wire charge_released = ird_on_charge | irw_on_charge;
   wire ird_slot = ird_valid_reg & ~ird_on_charge;
   wire irw_slot = irw_valid_reg & ~irw_on_charge & ~irw_on_ird;
 
@@ -826,16 +868,20 @@ module rp_admit #(
       .shared_rel (irw_shared_rel)
   );
 
+  // The charged group is written whenever a packet sits in the commit stage,
+  // with its kept counts if the packet does not commit. commit_fire settles
+  // late, so it selects these values once rather than in every group's enable.
+  wire [CNT_W-1:0] charge_min_next = commit_fire ? charged_min : kept_min;
+  wire [CNT_W-1:0] charge_shared_next = commit_fire ? charged_shared : kept_shared;
+  wire [CNT_W-1:0] charge_hdrm_next = commit_fire ? charged_hdrm : kept_hdrm;
+
   generate
     for (gp = 0; gp < NUM_PG; gp = gp + 1) begin : g_grp
       wire hit_charge = charge_slot & dec_sel_reg[gp];
       wire hit_ird = ird_slot & ird_sel_reg[gp];
       wire hit_irw = irw_slot & irw_sel_reg[gp];
-      wire grp_en = (hit_charge & (commit_fire | charge_released)) | hit_ird | hit_irw;
+      wire grp_en = hit_charge | hit_ird | hit_irw;
 
-      wire [CNT_W-1:0] charge_min_next = commit_fire ? charged_min : kept_min;
-      wire [CNT_W-1:0] charge_shared_next = commit_fire ? charged_shared : kept_shared;
-      wire [CNT_W-1:0] charge_hdrm_next = commit_fire ? charged_hdrm : kept_hdrm;
       wire [CNT_W-1:0] min_next = hit_charge ? charge_min_next :
                                   hit_ird ? ird_next_min : irw_next_min;
       wire [CNT_W-1:0] shared_next = hit_charge ? charge_shared_next :
@@ -859,22 +905,33 @@ module rp_admit #(
   // ==========================================================================
   // Shared pool total
   // ==========================================================================
-  wire [ARITH_W-1:0] total_w = {{(ARITH_W - CNT_W) {1'b0}}, shared_total_reg};
-  wire [ARITH_W-1:0] charge_shared_rel_w = {{(ARITH_W - REL_W) {1'b0}}, charge_shared_rel};
-  wire [ARITH_W-1:0] ird_shared_rel_w = {{(ARITH_W - REL_W) {1'b0}}, ird_shared_rel};
-  wire [ARITH_W-1:0] irw_shared_rel_w = {{(ARITH_W - REL_W) {1'b0}}, irw_shared_rel};
-  wire [ARITH_W-1:0] shared_rel_sum = (charge_slot ? charge_shared_rel_w : {ARITH_W{1'b0}}) +
-                                      (ird_slot ? ird_shared_rel_w : {ARITH_W{1'b0}}) +
-                                      (irw_slot ? irw_shared_rel_w : {ARITH_W{1'b0}});
-  wire [ARITH_W-1:0] total_charge = {{(ARITH_W - NCELL_W) {1'b0}}, commit_shared};
-  wire [ARITH_W-1:0] total_base = commit_fire ? total_w + total_charge : total_w;
+  // Released shared cells wait one cycle in shared_pend_reg before they leave
+  // shared_total_reg, which keeps the release split off the total's adder.
+  // Decisions read cur_total, so they see the exact total. A cycle releases at
+  // most one packet from each ingress release channel, which REL_W bits hold.
+  wire [REL_W-1:0] shared_rel_sum = (charge_slot ? charge_shared_rel : {REL_W{1'b0}}) +
+                                    (ird_slot ? ird_shared_rel : {REL_W{1'b0}}) +
+                                    (irw_slot ? irw_shared_rel : {REL_W{1'b0}});
+  wire pend_en = ird_valid_reg | irw_valid_reg | (shared_pend_reg != {REL_W{1'b0}});
 
+  always @(posedge clk)
+    if (!rst_n) shared_pend_reg <= {REL_W{1'b0}};
+    else if (pend_en) shared_pend_reg <= shared_rel_sum;
+
+  wire [ARITH_W-1:0] total_w = {{(ARITH_W - CNT_W) {1'b0}}, shared_total_reg};
+  wire [ARITH_W-1:0] pend_w = {{(ARITH_W - REL_W) {1'b0}}, shared_pend_reg};
+  wire [ARITH_W-1:0] total_charge = {{(ARITH_W - NCELL_W) {1'b0}}, commit_shared};
+
+  // Both sums are formed before the copy check settles commit_fire, which then
+  // only drives the final select.
   // verilator lint_off UNUSEDSIGNAL
   // Counts stay below 2^CNT_W, so the top bits of the sums are zero.
-  wire [ARITH_W-1:0] total_next = total_base - shared_rel_sum;
+  wire [ARITH_W-1:0] total_kept = total_w - pend_w;
+  wire [ARITH_W-1:0] total_charged = total_w + total_charge - pend_w;
+  wire [ARITH_W-1:0] total_next = commit_fire ? total_charged : total_kept;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire total_en = (commit_fire & dec_shared_reg) | ird_valid_reg | irw_valid_reg;
+  wire total_en = (commit_fire & dec_shared_reg) | (shared_pend_reg != {REL_W{1'b0}});
 
   always @(posedge clk)
     if (!rst_n) shared_total_reg <= {CNT_W{1'b0}};
@@ -928,8 +985,8 @@ module rp_admit #(
   // ==========================================================================
   // XOFF levels
   // ==========================================================================
-  // Levels follow the committed counts one cycle later. A decision in flight
-  // sees the set condition on its own view through xoff_now.
+  // Levels follow the committed counts one cycle later. A decision takes both
+  // conditions again on its own view of the counts (xoff_kept, xoff_now).
   wire [NUM_PG-1:0] buf_xoff_next;
   wire [NUM_PG-1:0] copy_xoff_next;
 

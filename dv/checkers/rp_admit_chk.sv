@@ -50,6 +50,7 @@ module rp_admit_chk #(
     input logic [   NUM_PORTS*`RP_NUM_PRIO*($clog2(NUM_CELLS)+1)-1:0] shared_used_reg,
     input logic [   NUM_PORTS*`RP_NUM_PRIO*($clog2(NUM_CELLS)+1)-1:0] hdrm_used_reg,
     input logic [                                $clog2(NUM_CELLS):0] shared_total_reg,
+    input logic [                                      `RP_NCELL_W:0] shared_pend_reg,
     input logic [NUM_PORTS*QUEUES_PER_PORT*($clog2(NUM_CELLS)+1)-1:0] qused_reg,
     input logic [                             $clog2(COPY_ENTRIES):0] copies_used_reg
 );
@@ -182,11 +183,16 @@ module rp_admit_chk #(
     shared_sum = shared_sum + SUM_W'(shared_used_reg[g*CNT_W+:CNT_W]);
   end
 
+  // Shared cells released in the last cycle leave the total one cycle late.
   a_shared_total :
-  assert property (@(posedge clk) disable iff (!rst_n) shared_sum == SUM_W'(shared_total_reg))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shared_sum + SUM_W'(shared_pend_reg) == SUM_W'(shared_total_reg))
   else
     $error(
-        "rp_admit: shared_total %0d differs from the group sum %0d", shared_total_reg, shared_sum
+        "rp_admit: shared_total %0d less %0d pending differs from the group sum %0d",
+        shared_total_reg,
+        shared_pend_reg,
+        shared_sum
     );
 
   // ==========================================================================
@@ -224,6 +230,11 @@ module rp_admit_chk #(
         cfg_lossless_mask[g%`RP_NUM_PRIO]
     ))
     else $error("rp_admit: XOFF on lossy group %0d", g);
+
+    a_xoff_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cfg_lossless_mask[g%`RP_NUM_PRIO] && hdrm_used_reg[g*CNT_W+:CNT_W] != '0 |=> xoff_level[g])
+    else $error("rp_admit: group %0d holds headroom without XOFF", g);
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -301,6 +312,7 @@ bind rp_admit rp_admit_chk #(
     .shared_used_reg  (shared_used_reg),
     .hdrm_used_reg    (hdrm_used_reg),
     .shared_total_reg (shared_total_reg),
+    .shared_pend_reg  (shared_pend_reg),
     .qused_reg        (qused_reg),
     .copies_used_reg  (copies_used_reg)
 );
