@@ -50,7 +50,6 @@ module rp_sched_drr #(
   localparam [31:0] CG_32 = CLASS_GROUPS;
   localparam [GQ_W-1:0] QPP_G = QPP_32[GQ_W-1:0];
   localparam [GQ_W-1:0] CG_G = CG_32[GQ_W-1:0];
-  localparam [DEF_W-1:0] DEF_ONE = {{(DEF_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Deficit signs and in-flight holds
@@ -118,10 +117,17 @@ module rp_sched_drr #(
     end
   endgenerate
 
+  // Shadow apply state of the granted port as the next cycle will see it. The
+  // wrap term of an apply is left out, because the granted port has no step
+  // in stage 3 and that term is on a long path from the pick check.
+  reg [NUM_PORTS-1:0] apply_pending_reg;
+  wire [NUM_PORTS-1:0] port_backlog;
+  wire [NUM_PORTS-1:0] apply_pending_seen = cfg_apply | (apply_pending_reg & port_backlog);
+
   // Granted port's step
-  reg     [ GRP_W-1:0] grant_group;
-  reg     [SLOT_W-1:0] grant_slot;
-  integer              r;
+  reg [GRP_W-1:0] grant_group;
+  reg [SLOT_W-1:0] grant_slot;
+  integer r;
 
   always @* begin
     grant_group = {GRP_W{1'b0}};
@@ -132,18 +138,49 @@ module rp_sched_drr #(
     end
   end
 
+  // Granted port's step queue and group, one-hot over all queues and groups
+  wire [NUM_QUEUES-1:0] grant_q_hot;
+  wire [NUM_GROUPS-1:0] grant_g_hot;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_hot
+      wire [ GRP_W-1:0] group = all_group[p*GRP_W+:GRP_W];
+      wire [SLOT_W-1:0] slot = all_slot[p*SLOT_W+:SLOT_W];
+      genvar k;
+      for (k = 0; k < QUEUES_PER_PORT; k = k + 1) begin : g_queue
+        localparam [31:0] K = k;
+        wire match;
+        if (CLASS_GROUPS > 1 && QUEUES_PER_GRP > 1) begin : g_both
+          assign match = {group, slot} == K[QID_W-1:0];
+        end else if (CLASS_GROUPS > 1) begin : g_group
+          assign match = group[QID_W-1:0] == K[QID_W-1:0];
+        end else begin : g_slot
+          assign match = slot[QID_W-1:0] == K[QID_W-1:0];
+        end
+        assign grant_q_hot[p*QUEUES_PER_PORT+k] = grant[p] & match;
+      end
+      for (k = 0; k < CLASS_GROUPS; k = k + 1) begin : g_group
+        localparam [31:0] K = k;
+        assign grant_g_hot[p*CLASS_GROUPS+k] = grant[p] & (group == K[GRP_W-1:0]);
+      end
+    end
+  endgenerate
+
   // ==========================================================================
   // Stage 2 registers
   // ==========================================================================
-  reg              s2_nc_reg;
-  reg              s2_pick_reg;
-  reg              s2_g_fill_reg;
-  reg              s2_q_fill_reg;
-  reg              s2_g_move_reg;
-  reg              s2_q_move_reg;
-  reg              s2_wrap_reg;
-  reg [ GRP_W-1:0] s2_group_reg;
-  reg [SLOT_W-1:0] s2_slot_reg;
+  reg                  s2_nc_reg;
+  reg                  s2_pick_reg;
+  reg                  s2_g_fill_reg;
+  reg                  s2_q_fill_reg;
+  reg                  s2_g_move_reg;
+  reg                  s2_q_move_reg;
+  reg                  s2_wrap_reg;
+  reg                  s2_shadow_reg;
+  reg [NUM_QUEUES-1:0] s2_q_hot_reg;
+  reg [NUM_GROUPS-1:0] s2_g_hot_reg;
+  reg [     GRP_W-1:0] s2_group_reg;
+  reg [    SLOT_W-1:0] s2_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,6 +191,7 @@ module rp_sched_drr #(
       s2_g_move_reg <= 1'b0;
       s2_q_move_reg <= 1'b0;
       s2_wrap_reg   <= 1'b0;
+      s2_shadow_reg <= 1'b0;
     end else if (eval) begin
       s2_nc_reg     <= |(grant & all_nc);
       s2_pick_reg   <= |(grant & all_pick);
@@ -162,18 +200,21 @@ module rp_sched_drr #(
       s2_g_move_reg <= |(grant & all_g_move);
       s2_q_move_reg <= |(grant & all_q_move);
       s2_wrap_reg   <= |(grant & all_wrap);
+      s2_shadow_reg <= |(grant & all_wrap & apply_pending_seen);
     end
   end
 
   always @(posedge clk) begin
     if (eval) begin
+      s2_q_hot_reg <= grant_q_hot;
+      s2_g_hot_reg <= grant_g_hot;
       s2_group_reg <= grant_group;
       s2_slot_reg  <= grant_slot;
     end
   end
 
   // ==========================================================================
-  // Stage 2: operands for the step
+  // Stage 2: operands
   // ==========================================================================
   // Local queue index of the step
   wire [QID_W-1:0] step_local;
@@ -188,56 +229,88 @@ module rp_sched_drr #(
     end
   endgenerate
 
-  wire [QID_W-1:0] local_queue = s2_nc_reg ? NC_QUEUE[QID_W-1:0] : step_local;
+  wire    [QID_W-1:0] local_queue = s2_nc_reg ? NC_QUEUE[QID_W-1:0] : step_local;
 
-  // Operands, port first and then queue or group, so the late select is short
-  wire [QUEUES_PER_PORT*DEF_W-1:0] port_q_deficit =
-      q_deficit[sel_port*QUEUES_PER_PORT*DEF_W+:QUEUES_PER_PORT*DEF_W];
-  wire [QUEUES_PER_PORT*QNT_W-1:0] port_q_quantum =
-      q_quantum[sel_port*QUEUES_PER_PORT*QNT_W+:QUEUES_PER_PORT*QNT_W];
-  wire [QUEUES_PER_PORT*QNT_W-1:0] port_q_shadow =
-      cfg_q_quantum[sel_port*QUEUES_PER_PORT*QNT_W+:QUEUES_PER_PORT*QNT_W];
-  wire [QUEUES_PER_PORT*LEN_W-1:0] port_q_len =
-      q_head_len[sel_port*QUEUES_PER_PORT*LEN_W+:QUEUES_PER_PORT*LEN_W];
-  wire [CLASS_GROUPS*DEF_W-1:0] port_g_deficit =
-      g_deficit[sel_port*CLASS_GROUPS*DEF_W+:CLASS_GROUPS*DEF_W];
-  wire [CLASS_GROUPS*QNT_W-1:0] port_g_quantum =
-      g_quantum[sel_port*CLASS_GROUPS*QNT_W+:CLASS_GROUPS*QNT_W];
-  wire [CLASS_GROUPS*QNT_W-1:0] port_g_shadow =
-      cfg_g_quantum[sel_port*CLASS_GROUPS*QNT_W+:CLASS_GROUPS*QNT_W];
+  // Operands, selected by the one-hot queue and group of the step
+  reg     [DEF_W-1:0] sel_q_deficit;
+  reg     [DEF_W-1:0] sel_g_deficit;
+  reg     [QNT_W-1:0] sel_q_active;
+  reg     [QNT_W-1:0] sel_q_shadow;
+  reg     [QNT_W-1:0] sel_g_active;
+  reg     [QNT_W-1:0] sel_g_shadow;
+  reg     [LEN_W-1:0] sel_len;
+  integer             o;
 
-  reg [NUM_PORTS-1:0] apply_pending_reg;
+  always @* begin
+    sel_q_deficit = {DEF_W{1'b0}};
+    sel_q_active  = {QNT_W{1'b0}};
+    sel_q_shadow  = {QNT_W{1'b0}};
+    sel_len       = {LEN_W{1'b0}};
+    for (o = 0; o < NUM_QUEUES; o = o + 1) begin
+      sel_q_deficit = sel_q_deficit | (q_deficit[o*DEF_W+:DEF_W] & {DEF_W{s2_q_hot_reg[o]}});
+      sel_q_active  = sel_q_active | (q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_hot_reg[o]}});
+      sel_q_shadow  = sel_q_shadow | (cfg_q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_hot_reg[o]}});
+      sel_len       = sel_len | (q_head_len[o*LEN_W+:LEN_W] & {LEN_W{s2_q_hot_reg[o]}});
+    end
+  end
+
+  always @* begin
+    sel_g_deficit = {DEF_W{1'b0}};
+    sel_g_active  = {QNT_W{1'b0}};
+    sel_g_shadow  = {QNT_W{1'b0}};
+    for (o = 0; o < NUM_GROUPS; o = o + 1) begin
+      sel_g_deficit = sel_g_deficit | (g_deficit[o*DEF_W+:DEF_W] & {DEF_W{s2_g_hot_reg[o]}});
+      sel_g_active  = sel_g_active | (g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_hot_reg[o]}});
+      sel_g_shadow  = sel_g_shadow | (cfg_g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_hot_reg[o]}});
+    end
+  end
 
   // A step that wraps the group pointer opens a new round, so it already
   // uses the shadow quanta that its commit will copy.
-  wire use_shadow = apply_pending_reg[sel_port] & s2_wrap_reg;
+  wire [QNT_W-1:0] sel_q_quantum = s2_shadow_reg ? sel_q_shadow : sel_q_active;
+  wire [QNT_W-1:0] sel_g_quantum = s2_shadow_reg ? sel_g_shadow : sel_g_active;
 
-  wire [       QNT_W-1:0] sel_q_quantum =
-      use_shadow ? port_q_shadow[step_local*QNT_W+:QNT_W] : port_q_quantum[step_local*QNT_W+:QNT_W];
-  wire [       QNT_W-1:0] sel_g_quantum =
-      use_shadow ? port_g_shadow[s2_group_reg*QNT_W+:QNT_W]
-                 : port_g_quantum[s2_group_reg*QNT_W+:QNT_W];
-  wire [LEN_W-1:0] sel_len = port_q_len[step_local*LEN_W+:LEN_W];
+  // Queue and group numbers
+  wire [GQ_W-1:0] sel_port_wide = {{(GQ_W - PORT_W) {1'b0}}, sel_port};
+  wire [GQ_W-1:0] sel_queue = sel_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, local_queue};
+  wire [GQ_W-1:0] sel_group = sel_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s2_group_reg};
+
+  // ==========================================================================
+  // Stage 2: fills
+  // ==========================================================================
+  // The deficits of a port are written in stage 3 and read here, but the
+  // calendar never evaluates a port twice within 4 cycles, so the same port
+  // is never in both stages and the values read need no bypass.
+  wire [QNT_W-1:0] q_add = s2_q_fill_reg ? sel_q_quantum : {QNT_W{1'b0}};
+  wire [QNT_W-1:0] g_add = s2_g_fill_reg ? sel_g_quantum : {QNT_W{1'b0}};
+  wire [DEF_W-1:0] q_fill_sum = sel_q_deficit + {{(DEF_W - QNT_W) {1'b0}}, q_add};
+  wire [DEF_W-1:0] g_fill_sum = sel_g_deficit + {{(DEF_W - QNT_W) {1'b0}}, g_add};
+
+  // A fill that leaves the deficit at zero or below permits no pick
+  wire q_fill_ok = ~s2_q_fill_reg | (~q_fill_sum[DEF_W-1] & |q_fill_sum);
+  wire g_fill_ok = ~s2_g_fill_reg | (~g_fill_sum[DEF_W-1] & |g_fill_sum);
+  wire drr_pick = s2_pick_reg & q_fill_ok & g_fill_ok;
 
   // ==========================================================================
   // Stage 3 registers
   // ==========================================================================
   reg s3_valid_reg;
   reg [PORT_W-1:0] s3_port_reg;
-  reg [QID_W-1:0] s3_local_reg;
+  reg [GQ_W-1:0] s3_queue_reg;
+  reg [GQ_W-1:0] s3_group_index_reg;
   reg [GRP_W-1:0] s3_group_reg;
   reg [SLOT_W-1:0] s3_slot_reg;
   reg s3_nc_reg;
   reg s3_pick_reg;
+  reg s3_drr_pick_reg;
+  reg s3_g_fill_ok_reg;
   reg s3_g_fill_reg;
   reg s3_q_fill_reg;
   reg s3_g_move_reg;
   reg s3_q_move_reg;
   reg s3_wrap_reg;
-  reg [DEF_W-1:0] s3_q_deficit_reg;
-  reg [DEF_W-1:0] s3_g_deficit_reg;
-  reg [QNT_W-1:0] s3_q_add_reg;
-  reg [QNT_W-1:0] s3_g_add_reg;
+  reg [DEF_W-1:0] s3_q_fill_sum_reg;
+  reg [DEF_W-1:0] s3_g_fill_sum_reg;
   reg [LEN_W-1:0] s3_len_reg;
 
   wire s3_valid_en = sel_valid | s3_valid_reg;
@@ -249,35 +322,38 @@ module rp_sched_drr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_nc_reg     <= 1'b0;
-      s3_pick_reg   <= 1'b0;
-      s3_g_fill_reg <= 1'b0;
-      s3_q_fill_reg <= 1'b0;
-      s3_g_move_reg <= 1'b0;
-      s3_q_move_reg <= 1'b0;
-      s3_wrap_reg   <= 1'b0;
+      s3_nc_reg        <= 1'b0;
+      s3_pick_reg      <= 1'b0;
+      s3_drr_pick_reg  <= 1'b0;
+      s3_g_fill_ok_reg <= 1'b0;
+      s3_g_fill_reg    <= 1'b0;
+      s3_q_fill_reg    <= 1'b0;
+      s3_g_move_reg    <= 1'b0;
+      s3_q_move_reg    <= 1'b0;
+      s3_wrap_reg      <= 1'b0;
     end else if (sel_valid) begin
-      s3_nc_reg     <= s2_nc_reg;
-      s3_pick_reg   <= s2_pick_reg;
-      s3_g_fill_reg <= s2_g_fill_reg;
-      s3_q_fill_reg <= s2_q_fill_reg;
-      s3_g_move_reg <= s2_g_move_reg;
-      s3_q_move_reg <= s2_q_move_reg;
-      s3_wrap_reg   <= s2_wrap_reg;
+      s3_nc_reg        <= s2_nc_reg;
+      s3_pick_reg      <= s2_pick_reg;
+      s3_drr_pick_reg  <= drr_pick;
+      s3_g_fill_ok_reg <= g_fill_ok;
+      s3_g_fill_reg    <= s2_g_fill_reg;
+      s3_q_fill_reg    <= s2_q_fill_reg;
+      s3_g_move_reg    <= s2_g_move_reg;
+      s3_q_move_reg    <= s2_q_move_reg;
+      s3_wrap_reg      <= s2_wrap_reg;
     end
   end
 
   always @(posedge clk) begin
     if (sel_valid) begin
-      s3_port_reg      <= sel_port;
-      s3_local_reg     <= local_queue;
-      s3_group_reg     <= s2_group_reg;
-      s3_slot_reg      <= s2_slot_reg;
-      s3_q_deficit_reg <= port_q_deficit[step_local*DEF_W+:DEF_W];
-      s3_g_deficit_reg <= port_g_deficit[s2_group_reg*DEF_W+:DEF_W];
-      s3_q_add_reg     <= s2_q_fill_reg ? sel_q_quantum : {QNT_W{1'b0}};
-      s3_g_add_reg     <= s2_g_fill_reg ? sel_g_quantum : {QNT_W{1'b0}};
-      s3_len_reg       <= sel_len;
+      s3_port_reg        <= sel_port;
+      s3_queue_reg       <= sel_queue;
+      s3_group_index_reg <= sel_group;
+      s3_group_reg       <= s2_group_reg;
+      s3_slot_reg        <= s2_slot_reg;
+      s3_q_fill_sum_reg  <= q_fill_sum;
+      s3_g_fill_sum_reg  <= g_fill_sum;
+      s3_len_reg         <= sel_len;
     end
   end
 
@@ -287,37 +363,24 @@ module rp_sched_drr #(
   // Pause, drop mode and credit can change after the step was chosen, so the
   // pick is checked against the status of its own cycle. A refused pick
   // commits nothing and the port is simply evaluated again.
-  wire [ GQ_W-1:0] s3_port_wide = {{(GQ_W - PORT_W) {1'b0}}, s3_port_reg};
-  wire [ GQ_W-1:0] s3_queue = s3_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, s3_local_reg};
-  wire             s3_take = s3_nc_reg | s3_pick_reg;
-  wire             s3_ok = q_elig[s3_queue] & port_ready[s3_port_reg];
-  wire             s3_commit = s3_valid_reg & (~s3_take | s3_ok);
+  wire s3_take = s3_nc_reg | s3_pick_reg;
+  wire s3_ok = q_elig[s3_queue_reg] & port_ready[s3_port_reg];
+  wire s3_commit = s3_valid_reg & (~s3_take | s3_ok);
 
-  // Deficit after the fill, and after the fill and the pick
-  wire [DEF_W-1:0] s3_q_add_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_q_add_reg};
-  wire [DEF_W-1:0] s3_g_add_ext = {{(DEF_W - QNT_W) {1'b0}}, s3_g_add_reg};
-  wire [DEF_W-1:0] s3_len_inv = ~{{(DEF_W - LEN_W) {1'b0}}, s3_len_reg};
-  wire [DEF_W-1:0] q_fill_sum = s3_q_deficit_reg + s3_q_add_ext;
-  wire [DEF_W-1:0] g_fill_sum = s3_g_deficit_reg + s3_g_add_ext;
-  wire [DEF_W-1:0] q_pick_sum = s3_q_deficit_reg + s3_q_add_ext + s3_len_inv + DEF_ONE;
-  wire [DEF_W-1:0] g_pick_sum = s3_g_deficit_reg + s3_g_add_ext + s3_len_inv + DEF_ONE;
-
-  // A fill that leaves the deficit at zero or below permits no pick
-  wire             q_fill_ok = ~s3_q_fill_reg | (~q_fill_sum[DEF_W-1] & |q_fill_sum);
-  wire             g_fill_ok = ~s3_g_fill_reg | (~g_fill_sum[DEF_W-1] & |g_fill_sum);
-  wire             s3_drr_pick = s3_pick_reg & q_fill_ok & g_fill_ok;
-
-  assign pick_valid = s3_valid_reg & s3_ok & (s3_nc_reg | s3_drr_pick);
-  assign pick_queue = s3_queue;
+  assign pick_valid = s3_valid_reg & s3_ok & (s3_nc_reg | s3_drr_pick_reg);
+  assign pick_queue = s3_queue_reg;
 
   // A group fill that permits no pick leaves the queue level untouched
-  wire [DEF_W-1:0] q_sum = s3_drr_pick ? q_pick_sum : q_fill_sum;
-  wire [DEF_W-1:0] g_sum = s3_drr_pick ? g_pick_sum : g_fill_sum;
-  wire q_step = s3_commit & g_fill_ok;
+  wire [DEF_W-1:0] s3_len_ext = {{(DEF_W - LEN_W) {1'b0}}, s3_len_reg};
+  wire [DEF_W-1:0] q_pick = s3_q_fill_sum_reg - s3_len_ext;
+  wire [DEF_W-1:0] g_pick = s3_g_fill_sum_reg - s3_len_ext;
+  wire [DEF_W-1:0] q_sum = s3_drr_pick_reg ? q_pick : s3_q_fill_sum_reg;
+  wire [DEF_W-1:0] g_sum = s3_drr_pick_reg ? g_pick : s3_g_fill_sum_reg;
+  wire q_step = s3_commit & s3_g_fill_ok_reg;
   wire q_write = q_step & (s3_pick_reg | s3_q_fill_reg);
   wire g_write = s3_commit & (s3_pick_reg | s3_g_fill_reg);
-  wire [GQ_W-1:0] q_write_index = s3_queue;
-  wire [GQ_W-1:0] g_write_index = s3_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s3_group_reg};
+  wire [GQ_W-1:0] q_write_index = s3_queue_reg;
+  wire [GQ_W-1:0] g_write_index = s3_group_index_reg;
 
   // ==========================================================================
   // Stage 4: status catch-up
@@ -350,7 +413,6 @@ module rp_sched_drr #(
   // ==========================================================================
   // Shadow quanta
   // ==========================================================================
-  wire [NUM_PORTS-1:0] port_backlog;
   wire [NUM_PORTS-1:0] port_wrap;
   wire [NUM_PORTS-1:0] apply_now;
 
