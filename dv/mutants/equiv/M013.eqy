@@ -2,13 +2,13 @@
 # the same width, so the mutant is equivalent.
 [gold]
 read_verilog -lib syn/fakeram7_2048x39.v
-read_verilog -I rtl rtl/rp_ram_sp.v rtl/rp_bufmgr_freelist.v
+read_verilog -I rtl rtl/rp_ram_sp.v rtl/rp_free_cache.v rtl/rp_bufmgr_freelist.v
 prep -top rp_bufmgr_freelist
 memory_map
 
 [gate]
 read_verilog -lib syn/fakeram7_2048x39.v
-read_verilog -I rtl rtl/rp_ram_sp.v build/equiv/M013/mutant/rtl/rp_bufmgr_freelist.v
+read_verilog -I rtl rtl/rp_ram_sp.v rtl/rp_free_cache.v build/equiv/M013/mutant/rtl/rp_bufmgr_freelist.v
 prep -top rp_bufmgr_freelist
 memory_map
 
