@@ -15,6 +15,7 @@ JOBS           ?= $(shell nproc)
 UNITS          ?=
 
 VERILATOR      ?= verilator
+VERILATOR_FLAGS ?=
 SLANG          ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
@@ -38,7 +39,7 @@ MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lint format-check format test mutants tb-verilator elab synth check-tools clean
+.PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth check-tools clean
 
 # ============================================================================
 # Lint
@@ -72,8 +73,16 @@ format:
 # ============================================================================
 test:
 	@mkdir -p $(BUILD_DIR)/tests
-	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --tests dv/tests.txt \
+	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --verilator $(VERILATOR) --tests dv/tests.txt \
 	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
+
+# Every test of the list under Verilator, for coverage (VERILATOR_FLAGS)
+test-verilator:
+	@mkdir -p $(BUILD_DIR)/tests-verilator
+	@$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-all \
+	  --verilator-flags '$(VERILATOR_FLAGS)' --tests dv/tests.txt \
+	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests-verilator --jobs $(JOBS)
 
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
@@ -83,8 +92,8 @@ mutants:
 tb-verilator:
 	@test -f dv/tb/tb.f || { echo "dv/tb/tb.f is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/tb-verilator
-	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) --top-module tb \
-	  -f dv/tb/tb.f -Mdir $(BUILD_DIR)/tb-verilator -o tb
+	@$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-flags '$(VERILATOR_FLAGS)' \
+	  --only vl_top_smoke vl_top_b_smoke --logs $(BUILD_DIR)/tb-verilator --jobs 2
 
 # ============================================================================
 # Elaboration and synthesis

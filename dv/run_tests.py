@@ -6,29 +6,39 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "Error", "ERROR")
+RERUN_MARK = "verilator:"
+RANDOM_INIT = "random-init="
+VERILATOR_PREFIX = "vl_"
 
 
 # ============================================================================
 # Lists
 # ============================================================================
 def read_tests(path):
-    """Return (tests, problems): tests as dicts in list order."""
+    """Return (tests, reruns, problems): tests as dicts in list order, and the
+    names that a "verilator:" line asks to run again under Verilator."""
     tests = []
+    reruns = []
     problems = []
     seen = set()
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.split("#", 1)[0].strip()
             if not text:
+                continue
+            if text.startswith(RERUN_MARK):
+                reruns += [(name, number) for name in text[len(RERUN_MARK):].split()]
                 continue
             fields = text.split()
             if len(fields) < 4 or not fields[3].lstrip("-").isdigit():
@@ -46,7 +56,10 @@ def read_tests(path):
                 "seed": fields[3],
                 "options": fields[4:],
             })
-    return tests, problems
+    for name, number in reruns:
+        if name not in seen:
+            problems.append(f"{path}:{number}: Verilator run of unlisted test {name}")
+    return tests, [name for name, _ in reruns if name in seen], problems
 
 
 def read_known(path):
@@ -66,11 +79,118 @@ def read_known(path):
 # ============================================================================
 # One test
 # ============================================================================
-def command_for(test, template):
+def command_for(test, template, random_init=None):
+    """Command of a one-step simulator. The random start state option is
+    given by the simulator's own template, and a test that needs it fails
+    without one."""
     words = shlex.split(template.format(filelist=test["filelist"],
                                         top=test["top"],
                                         seed=test["seed"]))
-    return words + test["options"]
+    for option in test["options"]:
+        if option.startswith(RANDOM_INIT):
+            if not random_init:
+                raise ValueError(f"{option} needs --random-init")
+            words += shlex.split(random_init.format(seed=test["seed"],
+                                                    module=option[len(RANDOM_INIT):]))
+        else:
+            words.append(option)
+    return words
+
+
+# ============================================================================
+# Verilator
+# ============================================================================
+# The C++ is built at -O1, and at -O0 for code that runs once, because the
+# default -Os took several times longer to build the top-level testbench.
+VERILATOR_BUILD = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+                   "--timescale 1ns/1ps "
+                   "-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'")
+
+
+def split_options(test):
+    """Return (build options, run options) of a test under Verilator."""
+    build = []
+    run = []
+    for option in test["options"]:
+        if option.startswith("+define+") or option.startswith("-G"):
+            build.append(option)
+        elif option.startswith(RANDOM_INIT):
+            # Verilator can randomise the start state only of the whole
+            # model, testbench included, which breaks the testbench
+            raise ValueError("a random start state of one module has no Verilator form")
+        elif option.startswith("+"):
+            run.append(option)
+        else:
+            raise ValueError(f"option {option} has no Verilator form")
+    return build, run
+
+
+class VerilatorBuilds:
+    """One Verilator build per file list, top and build options, shared by
+    the tests that need it and made once."""
+
+    def __init__(self, verilator, flags, root, folder, threads):
+        self.verilator = verilator
+        self.flags = flags
+        self.root = root
+        self.folder = folder
+        self.threads = threads
+        self.lock = threading.Lock()
+        self.builds = {}
+
+    def key(self, test, build_options):
+        return (test["filelist"], test["top"], tuple(build_options))
+
+    def get(self, test, build_options, timeout):
+        """Return (binary or None, log path)."""
+        key = self.key(test, build_options)
+        with self.lock:
+            if key not in self.builds:
+                self.builds[key] = {"lock": threading.Lock(), "done": False}
+            entry = self.builds[key]
+        with entry["lock"]:
+            if not entry["done"]:
+                entry.update(self.make(key, timeout))
+                entry["done"] = True
+        return entry["binary"], entry["log"]
+
+    def make(self, key, timeout):
+        filelist, top, build_options = key
+        name = repr(key) + (" " + self.flags if self.flags else "")
+        digest = hashlib.sha1(name.encode()).hexdigest()[:10]
+        mdir = os.path.join(self.folder, f"{top}_{digest}")
+        os.makedirs(mdir, exist_ok=True)
+        log = os.path.join(mdir, "build.log")
+        words = ([self.verilator] + shlex.split(VERILATOR_BUILD) + shlex.split(self.flags)
+                 + ["-j", str(self.threads), "--top-module", top, "-f", filelist,
+                    "-Mdir", mdir, "-o", "sim"] + list(build_options))
+        code, _, _ = run_command(words, self.root, log, timeout)
+        binary = os.path.join(mdir, "sim")
+        return {"binary": binary if code == 0 and os.path.exists(binary) else None,
+                "log": log}
+
+
+def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout):
+    name = VERILATOR_PREFIX + test["name"]
+    log_path = os.path.join(log_dir, name + ".log")
+    result = {"name": name, "timeout": False, "seconds": 0.0, "log": log_path}
+    try:
+        build_options, run_options = split_options(test)
+    except ValueError as error:
+        result["reason"] = str(error)
+        return result
+    start = time.monotonic()
+    binary, build_log = builds.get(test, build_options, build_timeout)
+    if binary is None:
+        result["reason"] = f"Verilator build failed, see {build_log}"
+        result["log"] = build_log
+        return result
+    words = [os.path.abspath(binary), f"+verilator+seed+{test['seed']}"] + run_options
+    code, _, output = run_command(words, root, log_path, timeout)
+    result["reason"] = judge(code, output, timeout)
+    result["timeout"] = code is None
+    result["seconds"] = time.monotonic() - start
+    return result
 
 
 def run_command(words, root, log_path, timeout):
@@ -116,10 +236,14 @@ def judge(code, output, timeout):
     return None
 
 
-def run_test(test, template, root, log_dir, timeout):
+def run_test(test, template, random_init, root, log_dir, timeout):
     log_path = os.path.join(log_dir, test["name"] + ".log")
-    code, seconds, output = run_command(command_for(test, template), root,
-                                        log_path, timeout)
+    try:
+        words = command_for(test, template, random_init)
+    except ValueError as error:
+        return {"name": test["name"], "reason": str(error), "timeout": False,
+                "seconds": 0.0, "log": log_path}
+    code, seconds, output = run_command(words, root, log_path, timeout)
     return {
         "name": test["name"],
         "reason": judge(code, output, timeout),
@@ -134,8 +258,16 @@ def run_test(test, template, root, log_dir, timeout):
 # ============================================================================
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--sim", required=True,
+    parser.add_argument("--sim", default=None,
                         help="simulator command template with {filelist} {top} {seed}")
+    parser.add_argument("--random-init", default=None,
+                        help="simulator options for a random start state, with {seed} {module}")
+    parser.add_argument("--verilator", default=None,
+                        help="Verilator command for the Verilator runs")
+    parser.add_argument("--verilator-flags", default="",
+                        help="extra Verilator build options, such as coverage")
+    parser.add_argument("--verilator-all", action="store_true",
+                        help="run every test under Verilator, not only the listed reruns")
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--logs", default="build/tests")
@@ -143,28 +275,71 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900.0,
                         help="wall-clock limit per test in seconds")
+    parser.add_argument("--build-timeout", type=float, default=3600.0,
+                        help="wall-clock limit per Verilator build in seconds")
     parser.add_argument("--only", nargs="*", default=None,
-                        help="run only these tests")
+                        help="run only these tests (vl_NAME for a Verilator run)")
     args = parser.parse_args()
+    if args.sim is None and args.verilator is None:
+        parser.error("give --sim, --verilator or both")
 
-    tests, problems = read_tests(args.tests)
+    tests, reruns, problems = read_tests(args.tests)
     known = read_known(args.known)
+
+    # Every run that the given simulators can make, one-step simulator first
+    runs = []
+    if args.sim is not None:
+        runs += [(test["name"], "sim", test) for test in tests]
+    if args.verilator is not None:
+        runs += [(VERILATOR_PREFIX + test["name"], "verilator", test) for test in tests]
     if args.only is not None:
-        missing = sorted(set(args.only) - {test["name"] for test in tests})
-        problems += [f"test {name} is not in {args.tests}" for name in missing]
-        tests = [test for test in tests if test["name"] in args.only]
-    if not tests and not problems:
+        available = {name for name, _, _ in runs}
+        problems += [f"test {name} is not in {args.tests} or has no simulator given"
+                     for name in args.only if name not in available]
+        runs = [run for run in runs if run[0] in args.only]
+    elif not args.verilator_all:
+        runs = [run for run in runs if run[1] == "sim" or run[2]["name"] in reruns]
+    if not runs and not problems:
         problems.append(f"no test to run in {args.tests}")
 
     os.makedirs(args.logs, exist_ok=True)
+    builds = None
+    if args.verilator is not None:
+        # The first test of each build goes first, so the builds start
+        # together, and their compiler jobs share the test jobs
+        keys = set()
+        first = []
+        rest = []
+        for run in runs:
+            key = None
+            if run[1] == "verilator":
+                try:
+                    key = (run[2]["filelist"], run[2]["top"], tuple(split_options(run[2])[0]))
+                except ValueError:
+                    pass
+            if key is not None and key not in keys:
+                keys.add(key)
+                first.append(run)
+            else:
+                rest.append(run)
+        runs = first + rest
+        builds = VerilatorBuilds(args.verilator, args.verilator_flags, args.root,
+                                 os.path.abspath(os.path.join(args.logs, "verilator")),
+                                 max(1, args.jobs // max(1, len(keys))))
     passed = failed = known_failed = 0
     for problem in problems:
         print(f"FAIL  {problem}", flush=True)
         failed += 1
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args.sim, args.root, args.logs,
-                               args.timeout) for test in tests]
+        futures = []
+        for _, kind, test in runs:
+            if kind == "sim":
+                futures.append(pool.submit(run_test, test, args.sim, args.random_init,
+                                           args.root, args.logs, args.timeout))
+            else:
+                futures.append(pool.submit(run_verilator_test, test, builds, args.root,
+                                           args.logs, args.timeout, args.build_timeout))
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name = result["name"]

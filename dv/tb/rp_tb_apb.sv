@@ -22,45 +22,66 @@ module rp_tb_apb (
   import rp_tb_pkg::*;
 
   localparam int TIMEOUT = 64;
+  localparam realtime DRIVE_DELAY = 200ps;
 
-  int n_access;
+  int         n_access;
+  logic [2:0] prot_next;
+  logic [3:0] read_strobe;
+  int         wait_states;
 
   initial begin
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = '0;
-    pwdata  = '0;
-    pstrb   = '0;
-    pprot   = '0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    pwrite      = 1'b0;
+    paddr       = '0;
+    pwdata      = '0;
+    pstrb       = '0;
+    pprot       = '0;
+    prot_next   = '0;
+    read_strobe = '0;
   end
 
   // ==========================================================================
   // Transfers
   // ==========================================================================
+  // Outputs change 200 ps after a rising edge and inputs are taken at the
+  // falling edge, so neither meets the slave's flops in one time step.
+  // Nonblocking drives at the rising edge raced those flops in the event
+  // order of the second simulator.
+  task automatic setup_phase(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                             input bit [3:0] strobe);
+    #(DRIVE_DELAY);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? wdata : 32'h0;
+    pstrb   = write ? strobe : read_strobe;
+    pprot   = prot_next;
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    penable = 1'b1;
+  endtask
+
   task automatic access_strobed(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                                 input bit [3:0] strobe, output logic [31:0] rdata, output bit err,
                                 output bit timeout);
-    int wait_cycles = 0;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= write ? wdata : 32'h0;
-    pstrb   <= write ? strobe : 4'h0;
-    pprot   <= 3'b000;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    while (!pready && wait_cycles < TIMEOUT) begin
-      wait_cycles++;
+    bit ready;
+    int cycles = 0;
+    setup_phase(write, addr, wdata, strobe);
+    do begin
+      @(negedge clk);
+      ready = pready;
+      rdata = prdata;
+      err   = pslverr;
       @(posedge clk);
-    end
-    timeout = !pready;
-    rdata   = prdata;
-    err     = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+      cycles++;
+    end while (!ready && cycles <= TIMEOUT);
+    wait_states = cycles - 1;
+    timeout     = !ready;
+    #(DRIVE_DELAY);
+    psel    = 1'b0;
+    penable = 1'b0;
     n_access++;
   endtask
 
@@ -71,20 +92,13 @@ module rp_tb_apb (
 
   // Setup phase and the first access cycle, left open for a reset to cut
   task automatic open_write(input logic [15:0] addr, input logic [31:0] data);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b1;
-    paddr   <= addr;
-    pwdata  <= data;
-    pstrb   <= 4'hf;
-    pprot   <= 3'b000;
-    @(posedge clk);
-    penable <= 1'b1;
+    setup_phase(1'b1, addr, data, 4'hf);
   endtask
 
   task automatic abandon();
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    #(DRIVE_DELAY);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data);

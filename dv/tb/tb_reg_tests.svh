@@ -523,6 +523,95 @@ task automatic test_counters();
            read_met, clear_met, tb_errors - errors_before);
 endtask
 
+// --------------------------------------------------------------------------
+// PPROT and read strobes
+// --------------------------------------------------------------------------
+task automatic test_prot_and_read_strobes();
+  int                errors_before = tb_errors;
+  int                unmapped_word = 0;
+  reg_entry_t        shared_size = reg_map[reg_at[header_value("RP_TM_SHARED_SIZE")/4]];
+  reg_entry_t        id = reg_map[0];
+  logic       [31:0] rdata;
+  bit err, timeout;
+
+  while (reg_at.exists(unmapped_word)) unmapped_word++;
+  for (int prot = 0; prot < 8; prot++) begin
+    u_apb.prot_next   = 3'(prot);
+    u_apb.read_strobe = 4'(2 * prot + 1);
+    reg_write(shared_size, 32'(1000 + prot), 4'hf);
+    reg_expect(shared_size, 32'(1000 + prot), $sformatf("PPROT %0d", prot));
+    reg_expect(id, id.reset, $sformatf("PPROT %0d", prot));
+    u_apb.access_strobed(1'b1, id.addr, 32'h0, 4'hf, rdata, err, timeout);
+    if (timeout || !err) tb_error($sformatf("PPROT %0d: write to ID gave no PSLVERR", prot));
+    u_apb.access_strobed(1'b0, 16'(unmapped_word * 4), 32'h0, 4'h0, rdata, err, timeout);
+    if (timeout || !err || rdata !== 32'h0)
+      tb_error($sformatf("PPROT %0d: unmapped read gave %h, PSLVERR %0b", prot, rdata, err));
+  end
+  reg_write(shared_size, shared_size.reset);
+
+  // Every register once more with PPROT 7 and all strobes set on reads
+  u_apb.prot_next   = 3'd7;
+  u_apb.read_strobe = 4'hf;
+  check_all_resets("PPROT 7 and strobes on reads");
+  u_apb.prot_next   = 3'd0;
+  u_apb.read_strobe = 4'h0;
+  $display("registers: 8 PPROT values and strobes on reads, %0d mismatches",
+           tb_errors - errors_before);
+endtask
+
+// --------------------------------------------------------------------------
+// Accesses that meet a reset
+// --------------------------------------------------------------------------
+bit reset_watch;
+
+always @(negedge clk) begin
+  if (reset_watch && !rst_n && s_apb_pready) tb_error("PREADY high while rst_n is low");
+end
+
+// A write whose setup phase falls in reset completes after it with PSLVERR
+// and no effect. The reset lasts either several cycles past the setup phase
+// or ends right after it.
+task automatic test_reset_access();
+  int                errors_before = tb_errors;
+  reg_entry_t        shared_size = reg_map[reg_at[header_value("RP_TM_SHARED_SIZE")/4]];
+  logic       [31:0] rdata;
+  bit err, timeout;
+
+  apb_watch   = 0;
+  reset_watch = 1;
+  foreach (reg_map[i])
+    if (reg_map[i].access == ACCESS_RW) reg_write(reg_map[i], ~reg_map[i].reset & reg_map[i].mask);
+  for (int held = 6; held >= 0; held -= 6) begin
+    rst_n_next <= 1'b0;
+    rst_n      <= 1'b0;
+    wait_cycles(3);
+    reset_models();
+    fork
+      u_apb.access_strobed(1'b1, shared_size.addr, 32'(shared_size.reset + 1), 4'hf, rdata, err,
+                           timeout);
+      begin
+        wait_cycles(held);
+        rst_n_next <= 1'b1;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    if (timeout || !err)
+      tb_error($sformatf(
+               "write with its setup phase %0d cycles before reset ended: %s",
+               held,
+               timeout ? "timed out" : "no PSLVERR"
+               ));
+    reg_expect(shared_size, shared_size.reset, "after a write begun in reset");
+    u_apb.expect_read(REG_ID, ID_VALUE);
+  end
+  check_all_resets("after resets with a write open");
+  reset_watch = 0;
+  access_length = 0;
+  apb_watch = 1;
+  $display("registers: writes begun in reset, %0d mismatches", tb_errors - errors_before);
+endtask
+
 task automatic test_registers();
   string path;
   watchdog_limit = cycle + 400000;
@@ -540,6 +629,7 @@ task automatic test_registers();
   apb_watch = 1;
 
   check_all_resets("reset values");
+  test_prot_and_read_strobes();
   test_rw_patterns();
   test_strobes();
   test_errors();
@@ -550,5 +640,132 @@ task automatic test_registers();
   push_raw(300, 1, 0, 32'd1 << 0, 0);
   wait_drained(20000);
   check_all_resets("reset values at the end");
+  test_reset_access();
   apb_watch = 0;
+endtask
+
+// ==========================================================================
+// One drop per cycle on one queue
+// ==========================================================================
+localparam int DROP_LAG = 64;
+
+// Drop beats per cycle, for the lower bound of a read under traffic
+longint drop_history[$];
+
+always @(posedge clk) begin
+  drop_history.push_back(drop_beats);
+  if (drop_history.size() > DROP_LAG) void'(drop_history.pop_front());
+end
+
+// A read under traffic holds at least the drops granted DROP_LAG cycles
+// before it and at most the requests accepted before it
+task automatic read_drops_bounded(int gq, longint base_beats, longint base_enq,
+                                  output logic [31:0] value);
+  longint low = drop_history[0] - base_beats;
+  longint high;
+  u_apb.read(REG_Q_DROPS + 16'(gq * 4), value);
+  high = n_enq_hs - base_enq;
+  if (value < low || value > high)
+    tb_error($sformatf(
+             "Q_DROPS[%0d] read %0d under traffic, bounds %0d to %0d", gq, value, low, high));
+endtask
+
+task automatic expect_queue_drops(int gq, longint expected, string phase);
+  logic [31:0] value;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    u_apb.read(REG_Q_DROPS + 16'(q * 4), value);
+    if (q == gq && value != expected)
+      tb_error($sformatf("%s: Q_DROPS[%0d] %0d, expected %0d", phase, q, value, expected));
+    else if (q != gq && value != 0)
+      tb_error($sformatf("%s: Q_DROPS[%0d] %0d without drops", phase, q, value));
+  end
+  $display("counter_drops: %s, Q_DROPS[%0d] expected %0d", phase, gq, expected);
+endtask
+
+task automatic push_drops(int count, int src, int port, int queue_index);
+  for (int i = 0; i < count; i++) push_raw(64, src, 0, 32'd1 << port, queue_index);
+endtask
+
+// With no shared pool and a group minimum of 0, every request of the group
+// is dropped on ingress, one per cycle
+task automatic drop_setup(int src);
+  logic [31:0] pg_value;
+  set_shared_size(0);
+  u_apb.read(REG_PG_PROFILE + 16'(src * 4), pg_value);
+  pg_value[1:0] = 2'd2;
+  u_apb.write(REG_PG_PROFILE + 16'(src * 4), pg_value);
+  model.cfg_pg_prof[src*8] = 2;
+endtask
+
+task automatic test_counter_drops();
+  int            src = 2;
+  int            port = NUM_PORTS - 2;
+  int            queue_index = 1;
+  int            gq = port * QUEUES_PER_PORT + queue_index;
+  int            total = 100000;
+  longint        base_beats;
+  longint        base_enq;
+  longint        start;
+  longint        cleared_low;
+  longint        cleared_high;
+  logic   [31:0] value;
+  logic   [31:0] last = 0;
+  real           rate;
+
+  watchdog_limit = cycle + 3 * total + 400000;
+  drop_setup(src);
+
+  // 100,000 drops with reads under way
+  base_beats = drop_beats;
+  base_enq   = n_enq_hs;
+  start      = cycle;
+  push_drops(total, src, port, queue_index);
+  while (drop_beats - base_beats < total && cycle - start < 2 * total) begin
+    wait_cycles(200 + $urandom % 300);
+    read_drops_bounded(gq, base_beats, base_enq, value);
+    if (value < last) tb_error($sformatf("Q_DROPS[%0d] fell from %0d to %0d", gq, last, value));
+    last = value;
+  end
+  rate = real'(drop_beats - base_beats) / real'(cycle - start);
+  wait_drained(20000);
+  $display("counter_drops: %0d drops in %0d cycles, %.4f per cycle", drop_beats - base_beats,
+           cycle - start, rate);
+  if (rate < 0.99) tb_error($sformatf("only %.4f drops per cycle", rate));
+  if (model.q_drops_lo[gq] != total || model.q_drops_hi[gq] != total)
+    tb_error($sformatf("model counts %0d to %0d drops", model.q_drops_lo[gq], model.q_drops_hi[gq]
+             ));
+  expect_queue_drops(gq, total, "after one drop per cycle");
+
+  // A clear in the middle of 10,000 drops
+  u_apb.write(REG_Q_DROPS + 16'(gq * 4), 32'h0);
+  base_beats = drop_beats;
+  base_enq   = n_enq_hs;
+  push_drops(10000, src, port, queue_index);
+  wait_cycles(3000 + $urandom % 2000);
+  cleared_low = drop_history[0] - base_beats;
+  u_apb.write(REG_Q_DROPS + 16'(gq * 4), 32'hFFFF_FFFF);
+  cleared_high = n_enq_hs - base_enq;
+  wait_drained(20000);
+  u_apb.read(REG_Q_DROPS + 16'(gq * 4), value);
+  $display("counter_drops: %0d counted after a clear that followed %0d to %0d drops", value,
+           cleared_low, cleared_high);
+  if (value < 10000 - cleared_high || value > 10000 - cleared_low)
+    tb_error($sformatf("Q_DROPS[%0d] %0d after the clear", gq, value));
+
+  // Reset under the drop stream, then an exact count again
+  push_drops(total, src, port, queue_index);
+  wait_cycles(20000);
+  rst_n_next <= 1'b0;
+  rst_n      <= 1'b0;
+  wait_cycles(3);
+  reset_models();
+  rst_n_next <= 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  wait_cycles(2);
+  expect_queue_drops(gq, 0, "after a reset under drops");
+  drop_setup(src);
+  push_drops(5000, src, port, queue_index);
+  wait_drained(20000);
+  expect_queue_drops(gq, 5000, "5000 drops after the reset");
 endtask

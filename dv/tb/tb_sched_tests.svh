@@ -722,3 +722,156 @@ task automatic test_small_quanta();
   feed_stop();
   wait_drained(200000);
 endtask
+
+// ============================================================================
+// Full load with every port backlogged
+// ============================================================================
+localparam int LOAD_QUEUES = 3;
+localparam real LOAD_OFFERED = 1.1;
+localparam int BACKLOG_FLOOR = 16;
+
+// Fewest packets queued on each port while the watch is on
+bit backlog_watch;
+int backlog_min   [NUM_PORTS];
+
+always @(posedge clk) begin
+  if (rst_n && backlog_watch) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int held = 0;
+      for (int q = 0; q < QUEUES_PER_PORT; q++) held += model.queues[p*QUEUES_PER_PORT+q].size();
+      if (backlog_min[p] < 0 || held < backlog_min[p]) backlog_min[p] = held;
+    end
+  end
+end
+
+// 64-byte unicast at 110% of line rate on every port, spread over lossy
+// queues 0 to 2, so every port sends from a standing backlog and dynamic
+// thresholds drop the excess once the pool fills
+task automatic test_line_rate_backlog(longint window);
+  longint c0;
+  longint b0          [MAX_PORTS];
+  int     misses = 0;
+  int     starved = 0;
+
+  watchdog_limit = cycle + window + 400000;
+  set_mac_line_rates(1);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    gen_on[p]         = 1;
+    gen_rate[p]       = longint'(LOAD_OFFERED * line_rate(p));
+    gen_len[p]        = 64;
+    gen_prio[p]       = 0;
+    gen_dest_mode[p]  = DEST_SAME;
+    gen_queue[p]      = 0;
+    gen_queue_span[p] = LOAD_QUEUES;
+    gen_queue_step[p] = p;
+  end
+  wait_cycles(10000);
+
+  foreach (backlog_min[p]) backlog_min[p] = -1;
+  backlog_watch = 1;
+  c0 = cycle;
+  for (int p = 0; p < NUM_PORTS; p++) b0[p] = mac_wire_bytes[p];
+  wait_cycles(window);
+  backlog_watch = 0;
+
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real expected = real'(line_rate(p)) / RATE_ONE * real'(cycle - c0);
+    real ratio = real'(mac_wire_bytes[p] - b0[p]) / expected;
+    $display("line_rate_backlog: port %0d at %.4f of line rate, at least %0d packets queued", p,
+             ratio, backlog_min[p]);
+    if (ratio < 0.995 || ratio > 1.005) misses++;
+    if (backlog_min[p] < BACKLOG_FLOOR) starved++;
+  end
+  $display("line_rate_backlog: %0d packets dropped since the start", model.n_drops);
+  if (misses != 0) tb_error($sformatf("%0d ports off line rate by more than 0.5%%", misses));
+  if (starved != 0)
+    tb_error($sformatf("%0d ports held fewer than %0d packets in the window", starved, BACKLOG_FLOOR
+             ));
+  if (model.n_lossless_drops != 0) tb_error("lossless drops without lossless traffic");
+  stop_generators();
+  wait_drained(400000);
+endtask
+
+// ============================================================================
+// Calendar with adjacent slots of one port
+// ============================================================================
+bit     cal_watch;
+longint cal_picks [NUM_PORTS];
+
+always @(posedge clk) begin
+  if (rst_n && cal_watch && m_deq_valid && m_deq_ready && m_deq_first) cal_picks[m_deq_port]++;
+end
+
+task automatic program_calendar(int slots[]);
+  foreach (slots[s]) u_apb.write(REG_CAL_SLOT + 16'(s * 4), slots[s]);
+  u_apb.write(REG_CAL_LEN, slots.size());
+endtask
+
+// Queues 0 to 3 of every calendar port are filled behind stalled MACs, in
+// proportion to the port's slots, then every MAC is released at once. The
+// picks of each port are counted while every port is still backlogged.
+task automatic calendar_phase(string name, int slots[], int depth, longint window);
+  int     count     [NUM_PORTS];
+  int     ports = 0;
+  int     off = 0;
+  longint total = 0;
+
+  foreach (slots[s]) count[slots[s]]++;
+  foreach (count[p]) if (count[p] != 0) ports++;
+  program_calendar(slots);
+
+  for (int p = 0; p < MAX_PORTS; p++) mac_rate[p] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) mac_unlimited[p] = 0;
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int i = 0; i < depth * count[p]; i++)
+      for (int q = 0; q < 4; q++) push_raw(64, p, 0, 32'd1 << p, q);
+  while (raw_q.size() != 0 || s_enq_valid) @(posedge clk);
+  wait_cycles(200);
+
+  set_mac_unlimited();
+  wait_cycles(200);
+  foreach (cal_picks[p]) cal_picks[p] = 0;
+  foreach (backlog_min[p]) backlog_min[p] = -1;
+  cal_watch     = 1;
+  backlog_watch = 1;
+  wait_cycles(window);
+  cal_watch     = 0;
+  backlog_watch = 0;
+
+  foreach (cal_picks[p]) total += cal_picks[p];
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real share = real'(cal_picks[p]) / real'(total);
+    real expected = real'(count[p]) / real'(slots.size());
+    if (count[p] == 0 && cal_picks[p] == 0) continue;
+    $display("%s: port %0d with %0d of %0d slots took %.4f of %0d picks, expected %.4f", name, p,
+             count[p], slots.size(), share, total, expected);
+    if (share < expected - 0.01 || share > expected + 0.01) off++;
+    if (count[p] != 0 && backlog_min[p] < 1)
+      tb_error($sformatf("%s: port %0d ran empty in the window", name, p));
+  end
+  if (off != 0) tb_error($sformatf("%s: %0d ports off their calendar share", name, off));
+  if (total < window / 2)
+    tb_error($sformatf("%s: only %0d picks in %0d cycles", name, total, window));
+  wait_drained(200000);
+endtask
+
+task automatic test_calendar_adjacent();
+  int spread [] = new[16];
+  int example[] = new[8];
+
+  watchdog_limit = cycle + 600000;
+  if (NUM_PORTS < 15) begin
+    tb_error("the calendar test needs 15 ports");
+    return;
+  end
+
+  // Port 0 in slots 0 and 1, ports 1 to 14 in one slot each
+  spread[0] = 0;
+  foreach (spread[s]) if (s > 0) spread[s] = s - 1;
+  calendar_phase("calendar_adjacent 16 slots", spread, 60, 3000);
+
+  // Port 0 in slots 0 and 1, ports 1 to 6 in slots 2 to 7
+  example[0] = 0;
+  foreach (example[s]) if (s > 0) example[s] = s - 1;
+  calendar_phase("calendar_adjacent 8 slots", example, 100, 2500);
+endtask

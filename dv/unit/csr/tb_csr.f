@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/rp_ram_sp.v
+rtl/rp_csr_counter.v
+rtl/rp_csr_queue.v
+rtl/rp_csr_ram.v
+rtl/rp_csr_count.v
+rtl/rp_csr.v
+-F dv/models/models.f
+dv/checkers/rp_csr_chk.sv
+dv/unit/csr/tb_csr.sv
