@@ -49,11 +49,18 @@ module rp_tm_chk #(
     input wire [                        2:0] s_apb_pprot,
     input wire [         `RP_APB_DATA_W-1:0] s_apb_prdata,
     input wire                               s_apb_pready,
-    input wire                               s_apb_pslverr
+    input wire                               s_apb_pslverr,
+
+    // internal drop mode and priority map
+    input wire [ NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
+    input wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map
 );
 
   localparam CELL_W = $clog2(NUM_CELLS);
   localparam CNT_W = CELL_W + 2;
+  localparam NUM_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
+  localparam MULTICAST = NUM_QUEUES;
+  localparam REQ_DEPTH = 64;
 
   // ==========================================================================
   // Handshakes
@@ -118,30 +125,127 @@ module rp_tm_chk #(
   else $error("an output is active while rst_n is low");
 
   // ==========================================================================
+  // Drop mode and XOFF
+  // ==========================================================================
+  reg [NUM_PORTS*`RP_NUM_PRIO-1:0] dropmode_groups;
+
+  always @* begin
+    dropmode_groups = '0;
+    for (int q = 0; q < NUM_QUEUES; q++)
+    if (q_dropmode[q])
+      dropmode_groups[(q/QUEUES_PER_PORT)*`RP_NUM_PRIO+
+                      32'(cfg_prio_map[(q%QUEUES_PER_PORT)*`RP_PRIO_W+:`RP_PRIO_W])] = 1'b1;
+  end
+
+  a_dropmode_no_xoff :
+  assert property (@(posedge clk) disable iff (!rst_n) (xoff_tx & dropmode_groups) == '0)
+  else
+    $error(
+        "xoff_tx %h asserted for a port and priority with a queue in drop mode",
+        xoff_tx & dropmode_groups
+    );
+
+  // ==========================================================================
+  // Queue of each request until its first grant beat
+  // ==========================================================================
+  reg  [         31:0] request_queue                                                 [REQ_DEPTH];
+  reg  [          6:0] request_count;
+  reg  [          5:0] request_head;
+
+  wire                 enq_hs = s_enq_valid && s_enq_ready;
+  wire                 grant_start = m_grant_valid && m_grant_ready && m_grant_first;
+  wire [NUM_PORTS-1:0] enq_ports = s_enq_dest[NUM_PORTS-1:0];
+  reg  [         31:0] enq_queue;
+
+  always @* begin
+    enq_queue = MULTICAST;
+    if ($onehot(enq_ports) && s_enq_queue < QUEUES_PER_PORT)
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (enq_ports[p]) enq_queue = p * QUEUES_PER_PORT + 32'(s_enq_queue);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_count <= '0;
+      request_head  <= '0;
+    end else begin
+      if (enq_hs) request_queue[6'(request_head+request_count)] <= enq_queue;
+      if (grant_start) request_head <= request_head + 1'b1;
+      request_count <= request_count + (enq_hs ? 1 : 0) - (grant_start ? 1 : 0);
+    end
+  end
+
+  a_request_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) request_count <= REQ_DEPTH)
+  else $error("more than %0d requests wait for their first grant", REQ_DEPTH);
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_start |-> request_count != 0)
+  else $error("first grant beat without a request");
+
+  // ==========================================================================
   // Cells in use
   // ==========================================================================
   // A cell counts from its grant to its first m_deq, which releases a unicast
-  // cell. Multicast cells stay longer but are not visible at the ports.
-  reg  [NUM_CELLS-1:0] held;
-  reg  [    CNT_W-1:0] in_use;
+  // cell. Multicast cells stay longer but are not visible at the ports. A
+  // flush frees cells without m_deq, so a held cell may be granted again if
+  // its queue entered drop mode after its grant, or was in drop mode then.
+  reg [NUM_CELLS-1:0] held;
+  reg [CNT_W-1:0] in_use;
+  reg [31:0] grant_queue;
+  reg [31:0] cell_queue[NUM_CELLS];
+  reg [7:0] cell_epoch[NUM_CELLS];
+  reg cell_flushable[NUM_CELLS];
+  reg [7:0] storm_epoch[NUM_QUEUES+1];
+  reg [NUM_QUEUES-1:0] dropmode_before;
 
-  wire                 grant_hs = m_grant_valid && m_grant_ready && !m_grant_drop;
-  wire                 deq_hs = m_deq_valid && m_deq_ready;
-  wire                 deq_held = deq_hs && held[m_deq_cell];
+  wire grant_hs = m_grant_valid && m_grant_ready && !m_grant_drop;
+  wire deq_hs = m_deq_valid && m_deq_ready;
+  wire deq_held = deq_hs && held[m_deq_cell];
+  wire grant_held = grant_hs && held[m_grant_cell];
+  wire                 flushed = grant_held && (cell_flushable[m_grant_cell] ||
+                       storm_epoch[cell_queue[m_grant_cell]] != cell_epoch[m_grant_cell]);
+  wire any_dropmode = |q_dropmode;
+
+  // The queue of the packet being granted
+  reg [31:0] packet_queue;
+
+  always @* begin
+    grant_queue = packet_queue;
+    if (grant_start) grant_queue = request_queue[request_head];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       // verilator lint_off WIDTHCONCAT
-      held   <= '0;
+      held            <= '0;
       // verilator lint_on WIDTHCONCAT
-      in_use <= '0;
+      in_use          <= '0;
+      packet_queue    <= MULTICAST;
+      dropmode_before <= '0;
+      for (int q = 0; q <= NUM_QUEUES; q++) storm_epoch[q] <= '0;
     end else begin
       if (grant_hs)
-        assert (!held[m_grant_cell])
+        assert (!held[m_grant_cell] || flushed)
         else $error("pointer %0d granted while still held", m_grant_cell);
       if (deq_held) held[m_deq_cell] <= 1'b0;
-      if (grant_hs) held[m_grant_cell] <= 1'b1;
-      in_use <= in_use + (grant_hs ? 1 : 0) - (deq_held ? 1 : 0);
+      if (grant_hs) begin
+        held[m_grant_cell] <= 1'b1;
+        cell_queue[m_grant_cell] <= grant_queue;
+        cell_epoch[m_grant_cell] <= storm_epoch[grant_queue];
+        cell_flushable[m_grant_cell] <= (grant_queue == MULTICAST) ? any_dropmode :
+                                        q_dropmode[grant_queue];
+      end
+      if (m_grant_valid && m_grant_ready) packet_queue <= grant_queue;
+
+      // Storms, also counted for the multicast entry
+      dropmode_before <= q_dropmode;
+      for (int q = 0; q < NUM_QUEUES; q++)
+      if (q_dropmode[q] && !dropmode_before[q]) storm_epoch[q] <= storm_epoch[q] + 1'b1;
+      if ((q_dropmode & ~dropmode_before) != '0)
+        storm_epoch[MULTICAST] <= storm_epoch[MULTICAST] + 1'b1;
+
+      in_use <= in_use + ((grant_hs && !grant_held) ? 1 : 0) - (deq_held ? 1 : 0);
     end
   end
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// rp_tb_ingress.sv : ingress traffic generator and s_enq driver
+// rp_tb_ingress.sv : link peer traffic, XOFF response and PFC frames
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -31,25 +31,34 @@ module rp_tb_ingress #(
   import rp_tm_model_pkg::*;
 
   localparam int NUM_PG = NUM_PORTS * 8;
-  localparam int HIST = 64;
+  localparam int HIST = 4096;
 
-  logic   [NUM_PORTS*8-1:0] xoff_hist [     HIST];
+  logic   [NUM_PORTS*8-1:0] xoff_hist  [     HIST];
+  int                       hist_index;
   logic   [NUM_PORTS*8-1:0] xoff_seen;
-  longint                   acc       [NUM_PORTS];
+  longint                   acc        [NUM_PORTS];
   int                       rr;
-  rp_req                    next_req  [NUM_PORTS];
+  rp_req                    next_req   [NUM_PORTS];
 
   // ==========================================================================
   // XOFF as seen by the link peers
   // ==========================================================================
+  // The peer stops xoff_delay cycles after XOFF rises, so frames sent in
+  // between land in headroom. History older than a reset reads as XON.
   always @(posedge clk) begin
-    xoff_hist[0] <= xoff_tx;
-    for (int i = 1; i < HIST; i++) xoff_hist[i] <= xoff_hist[i-1];
+    if (!rst_n) begin
+      for (int i = 0; i < HIST; i++) xoff_hist[i] <= '0;
+      hist_index <= 0;
+    end else begin
+      xoff_hist[hist_index] <= xoff_tx;
+      hist_index            <= (hist_index + 1) % HIST;
+    end
   end
 
   always_comb begin
-    if (xoff_delay <= 0) xoff_seen = xoff_tx;
-    else xoff_seen = xoff_hist[(xoff_delay>HIST)?HIST-1 : xoff_delay-1];
+    automatic int delay = (xoff_delay >= HIST) ? HIST - 1 : xoff_delay;
+    if (delay <= 0) xoff_seen = xoff_tx;
+    else xoff_seen = xoff_hist[(hist_index+HIST-delay)%HIST];
   end
 
   // ==========================================================================
@@ -156,6 +165,56 @@ module rp_tb_ingress #(
           acc[p] <= 0;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // PFC frames from the link peers
+  // ==========================================================================
+  // pause_level is pause_rx as the MACs decode the frames. A new frame
+  // replaces the running timer, as the pause quanta of 802.1Qbb do, and a
+  // negative length is a storm that never ends.
+  logic   [NUM_PORTS*8-1:0] pause_level;
+  longint                   pause_left  [NUM_PG];
+  int                       train_on    [NUM_PG];
+  int                       train_off   [NUM_PG];
+  int                       train_count [NUM_PG];
+  longint                   train_gap   [NUM_PG];
+
+  function automatic void pause_start(int port, int prio, longint cycles);
+    pause_left[port*8+prio]  = cycles;
+    train_count[port*8+prio] = 0;
+  endfunction
+
+  function automatic void pause_stop(int port, int prio);
+    pause_left[port*8+prio]  = 0;
+    train_count[port*8+prio] = 0;
+  endfunction
+
+  // count frames of on_cycles, each followed by off_cycles without pause
+  function automatic void pause_train(int port, int prio, int on_cycles, int off_cycles, int count);
+    train_on[port*8+prio]    = on_cycles;
+    train_off[port*8+prio]   = off_cycles;
+    train_count[port*8+prio] = count;
+    train_gap[port*8+prio]   = 0;
+    pause_left[port*8+prio]  = 0;
+  endfunction
+
+  // The timers belong to the peers and run on through a reset of the block,
+  // which only holds pause_rx low.
+  always @(posedge clk) begin
+    for (int i = 0; i < NUM_PG; i++) begin
+      if (train_count[i] > 0 && pause_left[i] == 0) begin
+        if (train_gap[i] > 0) begin
+          train_gap[i]--;
+        end else begin
+          pause_left[i] = train_on[i];
+          train_gap[i]  = train_off[i];
+          train_count[i]--;
+        end
+      end
+      pause_level[i] <= rst_n && (pause_left[i] != 0);
+      if (pause_left[i] > 0) pause_left[i]--;
     end
   end
 

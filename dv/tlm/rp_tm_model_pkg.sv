@@ -25,6 +25,19 @@ package rp_tm_model_pkg;
   localparam longint REL_SLACK = 8;
   localparam longint PICK_SLACK = 16;
 
+  // The release walker frees multicast packets and flushed entries in the
+  // background. It gets a link read at least once in 8 cycles while it has
+  // work, so its releases are scheduled at that rate after a fixed delay. A
+  // release still waiting on an undecided copy is held open.
+  localparam longint WALK_DELAY = 32;
+  localparam longint WALK_CYCLES = 8;
+  localparam longint OPEN_RELEASE = 64'sd1 << 40;
+
+  // A storm may catch the first two unstarted entries of its queue already
+  // picked. Those that have not left a while after the restore were flushed.
+  localparam int MAYBE_PICKED = 2;
+  localparam longint DROPMODE_SLACK = 4;
+  localparam longint RESTORE_SETTLE = 4000;
 
   typedef enum int {
     XOFF_LOW,
@@ -32,32 +45,52 @@ package rp_tm_model_pkg;
     XOFF_UNKNOWN
   } xoff_state_e;
 
+  typedef class rp_release;
+
   // ==========================================================================
   // Packet record
   // ==========================================================================
   class rp_packet;
-    int            id;
-    int            len;
-    int            ncells;
-    int            in_port;
-    int            prio;
-    bit     [31:0] dest;
-    int            queue;
-    bit            malformed;
-    bit            dropped;
-    bit            admitted;
-    int            dport;
-    int            gq;
-    int            pg;
-    int            mark_exp;
-    int            cells         [$];
-    int            cells_out;
-    longint        t_enq;
-    longint        t_first_grant;
-    longint        t_last_grant;
-    longint        t_first_deq;
-    longint        t_last_deq;
-    bit            epoch_ok;
+    int               id;
+    int               len;
+    int               ncells;
+    int               in_port;
+    int               prio;
+    bit        [31:0] dest;
+    int               queue;
+    bit               malformed;
+    bit               dropped;
+    bit               admitted;
+    int               dport;
+    int               gq;
+    int               pg;
+    int               mark_exp;
+    int               cells         [ $];
+    int               cells_out;
+    longint           t_enq;
+    longint           t_first_grant;
+    longint           t_last_grant;
+    longint           t_first_deq;
+    longint           t_last_deq;
+    bit               epoch_ok;
+    bit               flush_cand;
+
+    // Multicast: the stored packet holds its copies, each copy its packet.
+    // A copy whose admission the model could not decide is a maybe copy
+    // until its queue shows whether the block appended it.
+    bit        [31:0] dest_must;
+    bit        [31:0] dest_may;
+    int               dest_mark     [32];
+    rp_packet         parent;
+    rp_packet         copies        [ $];
+    bit               maybe;
+    bit               per_cell;
+    int               copies_open;
+    int               copies_done;
+    int               copies_maybe;
+    bit               ing_released;
+    bit               finished;
+    rp_release        ing_rel;
 
     function new(int id);
       this.id     = id;
@@ -68,8 +101,20 @@ package rp_tm_model_pkg;
     endfunction
 
     function string show();
-      return $sformatf("pkt#%0d len=%0d port=%0d prio=%0d dest=%h q=%0d", id, len, in_port, prio,
-                       dest, queue);
+      if (parent != null)
+        return $sformatf(
+            "pkt#%0d copy to port %0d len=%0d port=%0d prio=%0d q=%0d%s",
+            id,
+            dport,
+            len,
+            in_port,
+            prio,
+            queue,
+            maybe ? " (maybe)" : ""
+        );
+      return $sformatf(
+          "pkt#%0d len=%0d port=%0d prio=%0d dest=%h q=%0d", id, len, in_port, prio, dest, queue
+      );
     endfunction
   endclass
 
@@ -104,68 +149,101 @@ package rp_tm_model_pkg;
 
     // Configuration as held by the block
     int                cfg_shared_size;
-    int                cfg_prof_min     [NUM_PROFILES];
-    int                cfg_prof_hdrm    [NUM_PROFILES];
-    int                cfg_prof_xoff    [NUM_PROFILES];
-    int                cfg_prof_xon     [NUM_PROFILES];
-    int                cfg_pg_prof      [          ];
-    bit          [7:0] cfg_lossless_mask[          ];
-    int                cfg_prio_map     [          ];
-    int                cfg_q_alpha      [          ];
-    int                cfg_q_mark       [          ];
-    int                cfg_q_quantum    [          ];
-    int                cfg_g_quantum    [          ];
-    bit                q_quantum_known  [          ];
-    bit                g_quantum_known  [          ];
+    int                cfg_prof_min      [NUM_PROFILES];
+    int                cfg_prof_hdrm     [NUM_PROFILES];
+    int                cfg_prof_xoff     [NUM_PROFILES];
+    int                cfg_prof_xon      [NUM_PROFILES];
+    int                cfg_pg_prof       [          ];
+    bit          [7:0] cfg_lossless_mask [          ];
+    int                cfg_prio_map      [          ];
+    int                cfg_q_alpha       [          ];
+    int                cfg_q_mark        [          ];
+    int                cfg_q_quantum     [          ];
+    int                cfg_g_quantum     [          ];
+    bit                q_quantum_known   [          ];
+    bit                g_quantum_known   [          ];
     bit                cfg_known;
+    int                num_copies;
+    int                cfg_copy_reserve;
+    int                cfg_copy_xoff;
+    int                cfg_copy_xon;
     longint            pause_slack;
     bit                quanta_known;
 
     // Accounting state
-    int                used             [          ];
-    int                hdrm_lo          [          ];
-    int                hdrm_hi          [          ];
-    xoff_state_e       xoff             [          ];
-    int                qused            [          ];
-    bit                dropmode         [          ];
-    rp_release         ing_rel          [           $];
-    rp_release         egr_rel          [           $];
+    int                used              [          ];
+    int                hdrm_lo           [          ];
+    int                hdrm_hi           [          ];
+    xoff_state_e       xoff              [          ];
+    int                qused             [          ];
+    bit                dropmode          [          ];
+    longint            storm_t           [          ];
+    longint            restore_t         [          ];
+    int                flush_cands       [          ];
+    longint            n_flushed;
+    longint            n_dropmode_drops;
+    rp_release         ing_rel           [           $];
+    rp_release         egr_rel           [           $];
+
+    // Copy pool and multicast accounting
+    int                qmaybe            [          ];
+    int                copies_lo;
+    int                copies_hi;
+    longint            walk_end;
+    longint            append_end;
+    rp_release         copy_rel          [           $];
+    xoff_state_e       copy_xoff         [          ];
+    bit                adm_ingress_must;
+    bit                adm_ingress_may;
+    bit                adm_copy_must;
+    int                adm_free_lo;
+    int                adm_free_hi;
+
+    // Expected event counters, as bounds
+    longint            q_drops_lo        [          ];
+    longint            q_drops_hi        [          ];
+    longint            q_marks_seen      [          ];
+    longint            copy_drops_lo;
+    longint            copy_drops_hi;
+    longint            lossless_drops_lo;
+    longint            lossless_drops_hi;
 
     // Packet flow
     int                next_id;
-    rp_packet          pend             [           $];
+    rp_packet          pend              [           $];
     rp_packet          granting;
     int                grant_index;
-    rp_packet          queues           [           ]  [ $];
-    rp_packet          port_cur         [          ];
-    rp_packet          port_hist        [           ]  [ $];
+    rp_packet          queues            [           ]  [ $];
+    rp_packet          port_cur          [          ];
+    rp_packet          port_hist         [           ]  [ $];
 
     // Buffer model
-    bit                ptr_ref          [          ];
-    bit                ptr_written      [          ];
-    longint            ptr_grant_t      [          ];
-    longint            ptr_free_t       [          ];
-    int                ptr_pkt          [          ];
+    bit                ptr_ref           [          ];
+    bit                ptr_written       [          ];
+    longint            ptr_grant_t       [          ];
+    longint            ptr_free_t        [          ];
+    int                ptr_pkt           [          ];
+    rp_packet          ptr_owner         [          ];
     int                in_use;
     int                in_use_max;
 
     // Pause history per port and priority
-    longint            pause_last_high  [          ];
-    bit                pause_now        [          ];
+    longint            pause_last_high   [          ];
+    bit                pause_now         [          ];
 
     // Scheduler replay per port
-    int                drr_cur_g        [          ];
-    int                drr_cur_q        [           ]  [];
-    int                drr_gdef_lo      [           ]  [];
-    int                drr_gdef_hi      [           ]  [];
-    int                drr_qdef_lo      [          ];
-    int                drr_qdef_hi      [          ];
-    rp_packet          drr_last_pkt     [          ];
-    longint            drr_q_last_lo    [          ];
-    longint            drr_g_last_lo    [           ]  [];
-    longint            drr_bytes_q      [          ];
-    longint            drr_bytes_g      [           ]  [];
-    longint            drr_bytes_port   [          ];
+    int                drr_cur_g         [          ];
+    int                drr_cur_q         [           ]  [];
+    int                drr_gdef_lo       [           ]  [];
+    int                drr_gdef_hi       [           ]  [];
+    int                drr_qdef_lo       [          ];
+    int                drr_qdef_hi       [          ];
+    rp_packet          drr_last_pkt      [          ];
+    longint            drr_q_last_lo     [          ];
+    longint            drr_g_last_lo     [           ]  [];
+    longint            drr_bytes_q       [          ];
+    longint            drr_bytes_g       [           ]  [];
+    longint            drr_bytes_port    [          ];
     longint            fair_worst;
     bit                fair_enable;
     bit                drr_check_enable;
@@ -183,7 +261,11 @@ package rp_tm_model_pkg;
     longint            n_deq_pkts;
     longint            n_in_between;
     longint            n_marks;
-    longint            port_deq_bytes   [          ];
+    longint            n_multicast;
+    longint            n_copies;
+    longint            n_maybe;
+    longint            n_partial;
+    longint            port_deq_bytes    [          ];
     longint            now;
     int                max_errors_shown;
 
@@ -215,7 +297,16 @@ package rp_tm_model_pkg;
       hdrm_hi           = new[num_ports * NUM_PRIO];
       xoff              = new[num_ports * NUM_PRIO];
       qused             = new[num_queues];
+      qmaybe            = new[num_queues];
+      copy_xoff         = new[num_ports * NUM_PRIO];
+      q_drops_lo        = new[num_queues];
+      q_drops_hi        = new[num_queues];
+      q_marks_seen      = new[num_queues];
+      num_copies        = (build == 2) ? 8 : 4096;
       dropmode          = new[num_queues];
+      storm_t           = new[num_queues];
+      restore_t         = new[num_queues];
+      flush_cands       = new[num_queues];
       queues            = new[num_queues];
       port_cur          = new[num_ports];
       port_hist         = new[num_ports];
@@ -225,6 +316,7 @@ package rp_tm_model_pkg;
       ptr_grant_t       = new[num_cells];
       ptr_free_t        = new[num_cells];
       ptr_pkt           = new[num_cells];
+      ptr_owner         = new[num_cells];
 
       pause_last_high   = new[num_ports * NUM_PRIO];
       pause_now         = new[num_ports * NUM_PRIO];
@@ -260,8 +352,11 @@ package rp_tm_model_pkg;
     // Reset values of the register map
     function void set_reset_config();
       int lossless_groups = 2;
-      cfg_known    = 1;
-      quanta_known = 1;
+      cfg_known        = 1;
+      quanta_known     = 1;
+      cfg_copy_reserve = (build == 2) ? 1 : 64;
+      cfg_copy_xoff    = (build == 2) ? 2 : 256;
+      cfg_copy_xon     = (build == 2) ? 4 : 512;
       if (build == 2) begin
         cfg_shared_size = 16;
         for (int i = 0; i < NUM_PROFILES; i++) begin
@@ -316,10 +411,18 @@ package rp_tm_model_pkg;
         hdrm_lo[g] = 0;
         hdrm_hi[g] = 0;
         xoff[g]    = XOFF_LOW;
+        copy_xoff[g] = XOFF_LOW;
       end
       foreach (qused[i]) begin
         qused[i]    = 0;
+        qmaybe[i]   = 0;
+        q_drops_lo[i] = 0;
+        q_drops_hi[i] = 0;
+        q_marks_seen[i] = 0;
         dropmode[i] = 0;
+        storm_t[i] = -1;
+        restore_t[i] = -1;
+        flush_cands[i] = 0;
         queues[i].delete();
         drr_qdef_lo[i]   = 0;
         drr_qdef_hi[i]   = 0;
@@ -343,6 +446,15 @@ package rp_tm_model_pkg;
       end
       ing_rel.delete();
       egr_rel.delete();
+      copy_rel.delete();
+      copies_lo         = 0;
+      copies_hi         = 0;
+      walk_end          = 0;
+      append_end        = 0;
+      copy_drops_lo     = 0;
+      copy_drops_hi     = 0;
+      lossless_drops_lo = 0;
+      lossless_drops_hi = 0;
       pend.delete();
       granting    = null;
       grant_index = 0;
@@ -352,6 +464,7 @@ package rp_tm_model_pkg;
         ptr_grant_t[i] = -1;
         ptr_free_t[i]  = -1;
         ptr_pkt[i]     = -1;
+        ptr_owner[i]   = null;
       end
       in_use = 0;
       foreach (pause_last_high[i]) begin
@@ -406,9 +519,7 @@ package rp_tm_model_pkg;
                       (queue_index >= qpp) || (valid_dest == 0);
       pkt.dest = valid_dest;
       if (!pkt.malformed) begin
-        if ($countones(valid_dest) != 1)
-          error($sformatf("multicast is not modelled: %s", pkt.show()));
-        for (int p = 0; p < num_ports; p++) if (valid_dest[p]) pkt.dport = p;
+        for (int p = num_ports - 1; p >= 0; p--) if (valid_dest[p]) pkt.dport = p;
         pkt.gq = pkt.dport * qpp + queue_index;
         pkt.pg = port * NUM_PRIO + prio;
       end
@@ -436,6 +547,25 @@ package rp_tm_model_pkg;
       return sum;
     endfunction
 
+    // Shared pool use as it may stand in the block, with every ingress
+    // release since t_from still pending. Walker releases of multicast
+    // packets can lag far behind the last copy.
+    function int shared_hi_pending(longint t_from);
+      int pending [int];
+      int sum = 0;
+      foreach (ing_rel[i]) begin
+        if (ing_rel[i].t < t_from) continue;
+        if (pending.exists(ing_rel[i].index)) pending[ing_rel[i].index] += ing_rel[i].cells;
+        else pending[ing_rel[i].index] = ing_rel[i].cells;
+      end
+      foreach (used[g]) begin
+        int u = used[g];
+        if (pending.exists(g)) u += pending[g];
+        sum += over_min(u, cfg_prof_min[cfg_pg_prof[g]]) - hdrm_lo[g];
+      end
+      return sum;
+    endfunction
+
     // Cells of releases seen at or after t_from, per ingress group or queue
     function int window_cells(bit egress, int index, longint t_from);
       int sum = 0;
@@ -452,6 +582,7 @@ package rp_tm_model_pkg;
     function void prune_releases(longint t_keep);
       while (ing_rel.size() > 0 && ing_rel[0].t < t_keep) void'(ing_rel.pop_front());
       while (egr_rel.size() > 0 && egr_rel[0].t < t_keep) void'(egr_rel.pop_front());
+      while (copy_rel.size() > 0 && copy_rel[0].t < t_keep) void'(copy_rel.pop_front());
     endfunction
 
     // Cells of the queue's first unstarted packets, which the block may have
@@ -461,7 +592,7 @@ package rp_tm_model_pkg;
       int taken = 0;
       for (int i = 0; i < queues[gq].size(); i++) begin
         if (taken == 2) break;
-        if (queues[gq][i].cells_out == 0) begin
+        if (queues[gq][i].cells_out == 0 && !queues[gq][i].maybe) begin
           sum += queues[gq][i].ncells;
           taken++;
         end
@@ -501,18 +632,15 @@ package rp_tm_model_pkg;
       int u_opt = used[g];
       int u_pess = used[g] + win_g;
       int st_lo = shared_lo();
-      int st_hi = shared_hi() + over_min(u_pess, pmin) - over_min(u_opt, pmin);
+      int st_hi = shared_hi_pending(pkt.t_enq - REL_SLACK);
       int h_lo = hdrm_lo[g];
       int h_hi = hdrm_hi[g] + win_g;
-      int qu_opt = qused[pkt.gq] - maybe_picked_cells(pkt.gq);
-      int qu_pess = qused[pkt.gq] + window_cells(1, pkt.gq, pkt.t_enq - REL_SLACK);
       bit lossless_g = pg_lossless(g);
-      bit lossless_q = q_lossless(pkt.gq);
       bit xlow_sure = (xoff[g] == XOFF_LOW) && (win_g == 0);
       bit xhigh_sure = (xoff[g] == XOFF_HIGH);
       longint free_lo, free_hi;
-      bit shared_must, shared_may, ingress_must, ingress_may, dest_must, dest_may;
-      int a = cfg_q_alpha[pkt.gq];
+      bit shared_must, shared_may, ingress_must, ingress_may;
+      int k_lo, k_hi;
 
       if (st_lo < 0) st_lo = 0;
       s_opt   = over_min(u_opt + n, pmin) - over_min(u_opt, pmin);
@@ -524,24 +652,41 @@ package rp_tm_model_pkg;
       shared_must = (st_hi + s_pess <= cfg_shared_size) && (!lossless_g || xlow_sure);
       shared_may = (st_lo + s_opt <= cfg_shared_size) && (!lossless_g || !xhigh_sure);
       hdrm_must = lossless_g && !shared_may && (h_hi + s_pess <= cfg_prof_hdrm[prof]);
-      hdrm_may = lossless_g && (h_lo + s_opt <= cfg_prof_hdrm[prof]);
+      hdrm_may = lossless_g && !shared_must && (h_lo + s_opt <= cfg_prof_hdrm[prof]);
       ingress_must = (s_pess == 0) || shared_must ||
                      (lossless_g && h_hi + s_pess <= cfg_prof_hdrm[prof]);
       ingress_may = (s_opt == 0) || shared_may || hdrm_may;
 
-      dest_must = !dropmode[pkt.gq] &&
-                  (lossless_q || s_pess == 0 ||
-                   ((longint'(qu_pess + n) << 4) <= (free_lo << a)));
-      dest_may  = !dropmode[pkt.gq] &&
-                  (lossless_q || s_opt == 0 ||
-                   ((longint'(qu_opt + n) << 4) <= (free_hi << a)));
+      // Every destination in parallel
+      pkt.dest_must = '0;
+      pkt.dest_may = '0;
+      for (int d = 0; d < num_ports; d++) begin
+        int gq = d * qpp + pkt.queue;
+        int qu_opt = qused[gq] - maybe_picked_cells(gq);
+        int qu_pess = qused[gq] + qmaybe[gq] + window_cells(1, gq, pkt.t_enq - REL_SLACK);
+        bit lossless_q = q_lossless(gq);
+        int a = cfg_q_alpha[gq];
+        if (!pkt.dest[d]) continue;
+        pkt.dest_must[d] = !dropmode_possible(gq, pkt) &&
+            (lossless_q || s_pess == 0 || ((longint'(qu_pess + n) << 4) <= (free_lo << a)));
+        pkt.dest_may[d] = !dropmode_sure(gq, pkt) &&
+            (lossless_q || s_opt == 0 || ((longint'(qu_opt + n) << 4) <= (free_hi << a)));
+        if (qu_opt + n > cfg_q_mark[gq]) pkt.dest_mark[d] = 1;
+        else if (qu_pess + n <= cfg_q_mark[gq]) pkt.dest_mark[d] = 0;
+        else pkt.dest_mark[d] = -1;
+      end
+      pkt.mark_exp = pkt.dest_mark[pkt.dport];
 
-      must_admit = ingress_must && dest_must;
-      may_admit = ingress_may && dest_may;
+      // Copy pool, for two or more admitted destinations
+      k_lo = $countones(pkt.dest_must);
+      k_hi = $countones(pkt.dest_may);
+      free_copies(pkt.t_enq, adm_free_lo, adm_free_hi);
+      adm_copy_must = (k_hi < 2) || copy_fits(lossless_g, adm_free_lo, k_hi);
+      adm_ingress_must = ingress_must;
+      adm_ingress_may = ingress_may;
 
-      if (qu_opt + n > cfg_q_mark[pkt.gq]) pkt.mark_exp = 1;
-      else if (qu_pess + n <= cfg_q_mark[pkt.gq]) pkt.mark_exp = 0;
-      else pkt.mark_exp = -1;
+      must_admit = ingress_must && k_lo > 0 && adm_copy_must;
+      may_admit = ingress_may && k_hi > 0 && (k_lo < 2 || copy_fits(lossless_g, adm_free_hi, k_lo));
     endfunction
 
     // ========================================================================
@@ -583,19 +728,25 @@ package rp_tm_model_pkg;
       // Buffer model: the writer stores the cell now
       if (ptr < 0 || ptr >= num_cells) error($sformatf("grant pointer %0d out of range", ptr));
       else begin
-        if (ptr_ref[ptr])
+        // A reference settled by this grant was released at an unknown
+        // earlier cycle, so the same-cycle check applies to free pointers only
+        bit was_free = !ptr_ref[ptr];
+        if (ptr_ref[ptr] && !release_on_reuse(ptr) && !flush_on_reuse(ptr)) begin
           error($sformatf(
                 "pointer %0d granted to %s while still referenced by pkt#%0d",
                 ptr,
                 pkt.show(),
                 ptr_pkt[ptr]
                 ));
-        if (ptr_free_t[ptr] >= t)
+          in_use--;
+        end
+        if (was_free && ptr_free_t[ptr] >= t)
           error($sformatf("pointer %0d granted in the cycle it was freed", ptr));
         ptr_ref[ptr]     = 1;
         ptr_written[ptr] = 1;
         ptr_grant_t[ptr] = t;
         ptr_pkt[ptr]     = pkt.id;
+        ptr_owner[ptr]   = pkt;
         in_use++;
         if (in_use > in_use_max) in_use_max = in_use;
         if (in_use > num_cells) error("cells in use exceed the buffer");
@@ -605,7 +756,8 @@ package rp_tm_model_pkg;
 
       if (last || grant_index >= pkt.ncells) begin
         pkt.t_last_grant = t;
-        queues[pkt.gq].push_back(pkt);
+        store_packet(pkt);
+        flush_arrival(pkt);
         granting = null;
       end
     endfunction
@@ -639,11 +791,14 @@ package rp_tm_model_pkg;
                 ));
         if (must_admit != may_admit) n_in_between++;
       end
+      copy_xoff_arrival(pkt);
 
       if (drop) begin
         pkt.dropped = 1;
         n_drops++;
-        if (pg_lossless(pkt.pg)) n_lossless_drops++;
+        if (dropmode_possible(pkt.gq, pkt)) n_dropmode_drops++;
+        else if (pg_lossless(pkt.pg)) n_lossless_drops++;
+        count_whole_drop(pkt);
         return;
       end
 
@@ -658,7 +813,339 @@ package rp_tm_model_pkg;
       if (hdrm_hi[pkt.pg] > over_min(used[pkt.pg], cfg_prof_min[cfg_pg_prof[pkt.pg]]))
         hdrm_hi[pkt.pg] = over_min(used[pkt.pg], cfg_prof_min[cfg_pg_prof[pkt.pg]]);
       update_xoff(pkt.pg);
-      qused[pkt.gq] += pkt.ncells;
+      charge_destinations(pkt);
+    endfunction
+
+    // ========================================================================
+    // Multicast
+    // ========================================================================
+    function bit copy_fits(bit lossless, int free, int k);
+      return lossless ? (k <= free) : (free - k > cfg_copy_reserve);
+    endfunction
+
+    function int copy_window(longint t_from);
+      int sum = 0;
+      foreach (copy_rel[i]) if (copy_rel[i].t >= t_from) sum += copy_rel[i].cells;
+      return sum;
+    endfunction
+
+    // Free copies as the block may have counted them for a request at t_enq
+    function void free_copies(longint t_enq, output int free_lo, output int free_hi);
+      free_hi = num_copies - copies_lo;
+      free_lo = num_copies - copies_hi - copy_window(t_enq - REL_SLACK);
+      if (free_lo < 0) free_lo = 0;
+    endfunction
+
+    // Copy entries a packet holds. One admitted destination is unicast and
+    // holds none, so an undecided copy leaves the lower bound at zero.
+    function void copy_bounds(rp_packet pkt, output int lo, output int hi);
+      int certain = pkt.copies_open + pkt.copies_done;
+      lo = 0;
+      hi = 0;
+      if (!pkt.admitted) return;
+      if (certain >= 2) begin
+        lo = pkt.copies_open;
+        hi = pkt.copies_open + pkt.copies_maybe;
+      end else if (certain + pkt.copies_maybe >= 2) begin
+        hi = pkt.copies_open + pkt.copies_maybe;
+      end
+    endfunction
+
+    function void copy_account(rp_packet pkt, int sign);
+      int lo, hi;
+      copy_bounds(pkt, lo, hi);
+      copies_lo += sign * lo;
+      copies_hi += sign * hi;
+    endfunction
+
+    // Copy XOFF set by a lossless multicast arrival, admitted or not
+    function void copy_xoff_arrival(rp_packet pkt);
+      int k_lo = $countones(pkt.dest_must);
+      int k_hi = $countones(pkt.dest_may);
+      int g = pkt.pg;
+      copy_xoff_release();
+      if (!pg_lossless(g) || k_hi < 2) return;
+      if (k_lo >= 2 && adm_ingress_must && adm_free_hi - k_lo < cfg_copy_xoff)
+        copy_xoff[g] = XOFF_HIGH;
+      else if (adm_free_lo - k_hi < cfg_copy_xoff && copy_xoff[g] == XOFF_LOW)
+        copy_xoff[g] = XOFF_UNKNOWN;
+    endfunction
+
+    function void copy_xoff_release();
+      int free_lo, free_hi;
+      free_copies(now, free_lo, free_hi);
+      foreach (copy_xoff[g]) begin
+        if (copy_xoff[g] == XOFF_LOW) continue;
+        if (free_lo > cfg_copy_xon) copy_xoff[g] = XOFF_LOW;
+        else if (free_hi > cfg_copy_xon) copy_xoff[g] = XOFF_UNKNOWN;
+      end
+    endfunction
+
+    // XOFF of a lossless group from its pool and from the copy pool
+    function xoff_state_e xoff_expect(int port, int prio);
+      int g = port * NUM_PRIO + prio;
+      copy_xoff_release();
+      if (xoff[g] == XOFF_HIGH || copy_xoff[g] == XOFF_HIGH) return XOFF_HIGH;
+      if (xoff[g] == XOFF_LOW && copy_xoff[g] == XOFF_LOW) return XOFF_LOW;
+      return XOFF_UNKNOWN;
+    endfunction
+
+    // Counters of a packet dropped whole
+    function void count_whole_drop(rp_packet pkt);
+      int k_lo = $countones(pkt.dest_must);
+      int k_hi = $countones(pkt.dest_may);
+      bit copy_sure = adm_ingress_must && k_lo > 0;
+      bit copy_maybe = copy_sure || (adm_ingress_may && k_hi >= 2 && !adm_copy_must);
+      bit ingress_sure = !adm_ingress_may;
+      bit ingress_maybe = !adm_ingress_must;
+      for (int d = 0; d < num_ports; d++) begin
+        if (!pkt.dest[d]) continue;
+        q_drops_lo[d*qpp+pkt.queue]++;
+        q_drops_hi[d*qpp+pkt.queue]++;
+      end
+      if (pg_lossless(pkt.pg)) begin
+        lossless_drops_lo += ingress_sure || copy_sure;
+        lossless_drops_hi += ingress_maybe || copy_maybe;
+      end else begin
+        copy_drops_lo += copy_sure;
+        copy_drops_hi += copy_maybe;
+      end
+    endfunction
+
+    // Queue charges and drops of an admitted packet
+    function void charge_destinations(rp_packet pkt);
+      bit [31:0] maybe_dest;
+      if (pkt.dest_must == 0 && $countones(pkt.dest_may) == 1) pkt.dest_must = pkt.dest_may;
+      maybe_dest = pkt.dest_may & ~pkt.dest_must;
+      for (int d = 0; d < num_ports; d++) begin
+        int gq = d * qpp + pkt.queue;
+        if (!pkt.dest[d]) continue;
+        if (pkt.dest_must[d]) begin
+          qused[gq] += pkt.ncells;
+        end else if (maybe_dest[d]) begin
+          qmaybe[gq] += pkt.ncells;
+          q_drops_hi[gq]++;
+        end else begin
+          q_drops_lo[gq]++;
+          q_drops_hi[gq]++;
+        end
+      end
+      if (pkt.dest_may != pkt.dest) n_partial++;
+
+      if ($countones(pkt.dest_may) == 1) begin
+        for (int d = 0; d < num_ports; d++) if (pkt.dest_may[d]) pkt.dport = d;
+        pkt.gq       = pkt.dport * qpp + pkt.queue;
+        pkt.mark_exp = pkt.dest_mark[pkt.dport];
+        return;
+      end
+      pkt.copies_open  = $countones(pkt.dest_must);
+      pkt.copies_maybe = $countones(maybe_dest);
+      n_multicast++;
+      if (maybe_dest != 0) n_maybe++;
+      copy_account(pkt, 1);
+    endfunction
+
+    // Queue entries at the last grant, one copy per destination in port order.
+    // The copy unit appends one entry per cycle and a packet waits behind the
+    // copies of the one before, so a copy takes the latest cycle by which it
+    // can have been appended as its grant time.
+    function void store_packet(rp_packet pkt);
+      if (append_end < pkt.t_last_grant) append_end = pkt.t_last_grant;
+      if (pkt.copies_open + pkt.copies_maybe == 0) begin
+        append_end++;
+        queues[pkt.gq].push_back(pkt);
+        return;
+      end
+      for (int d = 0; d < num_ports; d++) begin
+        rp_packet copy;
+        if (!pkt.dest_may[d]) continue;
+        copy               = new(pkt.id);
+        copy.parent        = pkt;
+        copy.len           = pkt.len;
+        copy.ncells        = pkt.ncells;
+        copy.in_port       = pkt.in_port;
+        copy.prio          = pkt.prio;
+        copy.dest          = pkt.dest;
+        copy.queue         = pkt.queue;
+        copy.pg            = pkt.pg;
+        copy.admitted      = 1;
+        copy.dport         = d;
+        copy.gq            = d * qpp + pkt.queue;
+        copy.mark_exp      = pkt.dest_mark[d];
+        copy.cells         = pkt.cells;
+        copy.t_enq         = pkt.t_enq;
+        copy.t_first_grant = pkt.t_first_grant;
+        copy.t_last_grant  = ++append_end;
+        copy.maybe         = !pkt.dest_must[d];
+        pkt.copies.push_back(copy);
+        queues[copy.gq].push_back(copy);
+        n_copies++;
+      end
+    endfunction
+
+    // Entry that starts on the queue with cell ptr. Undecided copies ahead
+    // of it were never appended by the block.
+    function rp_packet pop_entry(int gq, int ptr);
+      while (queues[gq].size() > 0 && queues[gq][0].maybe && queues[gq][0].cells[0] != ptr)
+      resolve_maybe(queues[gq][0], 0);
+      if (queues[gq].size() == 0) return null;
+      if (queues[gq][0].maybe) resolve_maybe(queues[gq][0], 1);
+      return queues[gq].pop_front();
+    endfunction
+
+    function void resolve_maybe(rp_packet copy, bit appended);
+      rp_packet pkt = copy.parent;
+      int       index = -1;
+      if (!copy.maybe) return;
+      copy_account(pkt, -1);
+      copy.maybe = 0;
+      pkt.copies_maybe--;
+      qmaybe[copy.gq] -= copy.ncells;
+      if (appended) begin
+        pkt.copies_open++;
+        qused[copy.gq] += copy.ncells;
+        q_drops_hi[copy.gq]--;
+      end else begin
+        copy.dropped = 1;
+        q_drops_lo[copy.gq]++;
+        for (int i = 0; i < queues[copy.gq].size(); i++) if (queues[copy.gq][i] == copy) index = i;
+        if (index >= 0) queues[copy.gq].delete(index);
+      end
+      copy_account(pkt, 1);
+      if (appended) return;
+
+      // The packet was admitted, so a last undecided copy was appended
+      if (pkt.copies_open + pkt.copies_done == 0 && pkt.copies_maybe == 1)
+        foreach (pkt.copies[i]) if (pkt.copies[i].maybe) resolve_maybe(pkt.copies[i], 1);
+      try_finish(pkt, now);
+    endfunction
+
+    function void settle_packet(rp_packet pkt);
+      foreach (pkt.copies[i]) if (pkt.copies[i].maybe) resolve_maybe(pkt.copies[i], 0);
+    endfunction
+
+    // Undecided copies still queued once the block has drained were dropped
+    function void settle_maybes();
+      foreach (queues[q])
+      for (int i = queues[q].size() - 1; i >= 0; i--)
+      if (i < queues[q].size() && queues[q][i].maybe) resolve_maybe(queues[q][i], 0);
+    endfunction
+
+    // Latest cycle in which the walker completes work handed to it at t
+    function longint walker_release(longint t, int reads);
+      if (walk_end < t + WALK_DELAY) walk_end = t + WALK_DELAY;
+      walk_end += WALK_CYCLES * reads;
+      return walk_end;
+    endfunction
+
+    function void free_cell(int ptr, rp_packet owner, longint t);
+      if (ptr < 0 || ptr >= num_cells || !ptr_ref[ptr] || ptr_owner[ptr] != owner) return;
+      ptr_ref[ptr]     = 0;
+      ptr_written[ptr] = 0;
+      ptr_free_t[ptr]  = t;
+      in_use--;
+    endfunction
+
+    // The last copy is gone: the walker frees the cells and the ingress
+    // accounting. A release made early while a copy was undecided is kept.
+    function void try_finish(rp_packet pkt, longint t);
+      if (pkt.finished || pkt.copies_open != 0 || pkt.copies_maybe != 0) return;
+      pkt.finished = 1;
+      foreach (pkt.cells[i]) free_cell(pkt.cells[i], pkt, t);
+      if (pkt.ing_released) begin
+        pkt.ing_rel.t = walker_release(t, pkt.ncells);
+      end else begin
+        release_ingress(pkt.pg, pkt.ncells);
+        pkt.ing_rel = new(walker_release(t, pkt.ncells), pkt.pg, pkt.ncells);
+        ing_rel.push_back(pkt.ing_rel);
+        pkt.ing_released = 1;
+      end
+    endfunction
+
+    // A copy left its queue, at its last cell or in a flush
+    function void copy_done(rp_packet pkt, longint t, bit walked);
+      rp_release rel;
+      bit        copied = (pkt.copies_open + pkt.copies_done + pkt.copies_maybe >= 2);
+      copy_account(pkt, -1);
+      pkt.copies_open--;
+      pkt.copies_done++;
+      copy_account(pkt, 1);
+      if (copied && !pkt.per_cell) begin
+        rel = new(walked ? walker_release(t, 1) : t, -1, 1);
+        copy_rel.push_back(rel);
+      end
+      try_finish(pkt, t);
+
+      // With only undecided copies left the packet may have been unicast,
+      // and then its ingress accounting is already back
+      if (!pkt.finished && pkt.copies_open == 0 && !pkt.ing_released) begin
+        release_ingress(pkt.pg, pkt.ncells);
+        pkt.ing_rel = new(OPEN_RELEASE, pkt.pg, pkt.ncells);
+        ing_rel.push_back(pkt.ing_rel);
+        pkt.ing_released = 1;
+      end
+      copy_xoff_release();
+    endfunction
+
+    // The block granted a pointer that a packet with undecided copies still
+    // holds. This is legal only if those copies were never appended.
+    function bit release_on_reuse(int ptr);
+      rp_packet pkt = ptr_owner[ptr];
+      rp_packet sent;
+      int       index = -1;
+      if (pkt == null || pkt.copies_maybe == 0) return 0;
+      if (pkt.copies_open == 1 && pkt.copies_done == 0) begin
+        foreach (pkt.copies[i])
+        if (!pkt.copies[i].maybe && !pkt.copies[i].dropped) sent = pkt.copies[i];
+        foreach (pkt.cells[i]) if (pkt.cells[i] == ptr) index = i;
+        if (sent == null || index < 0 || index >= sent.cells_out) return 0;
+      end else if (pkt.copies_open != 0) begin
+        return 0;
+      end
+      settle_packet(pkt);
+
+      // Unicast after all: its cells go back one by one as they leave
+      if (pkt.copies_open == 1) begin
+        pkt.per_cell = 1;
+        for (int i = 0; i < sent.cells_out; i++) free_cell(pkt.cells[i], pkt, now);
+      end
+      return !ptr_ref[ptr];
+    endfunction
+
+    // The cells of a multicast packet were reused. This is legal when every
+    // copy still open was a flush candidate, because the flush took them.
+    function bit flush_copies_on_reuse(rp_packet pkt, int ptr);
+      if (pkt.copies_maybe != 0) return 0;
+      foreach (pkt.copies[i]) begin
+        if (pkt.copies[i].dropped || pkt.copies[i].finished) continue;
+        if (!pkt.copies[i].flush_cand || pkt.copies[i].cells_out != 0) return 0;
+      end
+      foreach (pkt.copies[i])
+      if (!pkt.copies[i].dropped && !pkt.copies[i].finished) flush_entry(pkt.copies[i], now);
+      return !ptr_ref[ptr];
+    endfunction
+
+    // An entry taken off its queue by a flush. A unicast packet is freed by
+    // the walker, and a copy only returns its reference.
+    function void release_entry(rp_packet entry, longint t);
+      rp_release rel;
+      int        index = -1;
+      now = t;
+      if (entry.maybe) resolve_maybe(entry, 1);
+      for (int i = 0; i < queues[entry.gq].size(); i++) if (queues[entry.gq][i] == entry) index = i;
+      if (index >= 0) queues[entry.gq].delete(index);
+      qused[entry.gq] -= entry.ncells;
+      rel = new(t, entry.gq, entry.ncells);
+      egr_rel.push_back(rel);
+      if (entry.parent != null) begin
+        entry.finished = 1;
+        copy_done(entry.parent, t, 1);
+        return;
+      end
+      foreach (entry.cells[i]) free_cell(entry.cells[i], entry, t);
+      release_ingress(entry.pg, entry.ncells);
+      rel = new(walker_release(t, entry.ncells), entry.pg, entry.ncells);
+      ing_rel.push_back(rel);
     endfunction
 
     // ========================================================================
@@ -691,7 +1178,9 @@ package rp_tm_model_pkg;
           error($sformatf("port %0d cell %0d without first and no packet in progress", port, ptr));
           return;
         end
-        if (queues[gq].size() == 0) begin
+        skip_flushed(gq, ptr);
+        pkt = pop_entry(gq, ptr);
+        if (pkt == null) begin
           error($sformatf(
                 "port %0d queue %0d sends a packet start at cell %0d but the model queue is empty",
                 port,
@@ -700,7 +1189,6 @@ package rp_tm_model_pkg;
                 ));
           return;
         end
-        pkt = queues[gq].pop_front();
         port_cur[port] = pkt;
         pkt.t_first_deq = t;
         rel = new(t, gq, pkt.ncells);
@@ -710,6 +1198,7 @@ package rp_tm_model_pkg;
         if (pkt.mark_exp >= 0 && mark != pkt.mark_exp)
           error($sformatf("%s mark %0b, expected %0d", pkt.show(), mark, pkt.mark_exp));
         if (mark) n_marks++;
+        if (mark) q_marks_seen[gq]++;
       end else if (first) begin
         error($sformatf(
               "port %0d first cell while %s has %0d of %0d cells out",
@@ -734,8 +1223,8 @@ package rp_tm_model_pkg;
               ));
       port_deq_bytes[port] += bytes;
 
-      // Unicast cell released at its handshake
-      if (ptr < num_cells) begin
+      // Unicast cell released at its handshake, copy cells by the walker
+      if (ptr < num_cells && (pkt.parent == null || pkt.parent.per_cell)) begin
         if (ptr_ref[ptr]) in_use--;
         ptr_ref[ptr]     = 0;
         ptr_written[ptr] = 0;
@@ -745,11 +1234,16 @@ package rp_tm_model_pkg;
       pkt.cells_out++;
       if (last || pkt.cells_out >= pkt.ncells) begin
         pkt.t_last_deq = t;
+        pkt.finished   = 1;
         port_cur[port] = null;
         n_deq_pkts++;
-        rel = new(t, pkt.pg, pkt.ncells);
-        ing_rel.push_back(rel);
-        release_ingress(pkt.pg, pkt.ncells);
+        if (pkt.parent != null) begin
+          copy_done(pkt.parent, t, 0);
+        end else begin
+          rel = new(t, pkt.pg, pkt.ncells);
+          ing_rel.push_back(rel);
+          release_ingress(pkt.pg, pkt.ncells);
+        end
       end
     endfunction
 
@@ -759,6 +1253,86 @@ package rp_tm_model_pkg;
       hdrm_hi[g] = (hdrm_hi[g] > n) ? hdrm_hi[g] - n : 0;
       if (used[g] < 0) error($sformatf("ingress group %0d released below zero", g));
       update_xoff(g);
+    endfunction
+
+    // ========================================================================
+    // Drop mode
+    // ========================================================================
+    // The model follows the storms and restores that the block declares
+    function void enter_dropmode(int gq, longint t);
+      now          = t;
+      dropmode[gq] = 1;
+      storm_t[gq]  = t;
+      for (int i = queues[gq].size() - 1; i >= 0; i--) begin
+        if (i < MAYBE_PICKED) begin
+          queues[gq][i].flush_cand = 1;
+          flush_cands[gq]++;
+        end else begin
+          flush_entry(queues[gq][i], t);
+        end
+      end
+    endfunction
+
+    function void leave_dropmode(int gq, longint t);
+      now           = t;
+      dropmode[gq]  = 0;
+      restore_t[gq] = t;
+    endfunction
+
+    // Every flushed entry and every released append counts one queue drop
+    function void flush_entry(rp_packet entry, longint t);
+      if (entry.flush_cand) flush_cands[entry.gq]--;
+      entry.flush_cand = 0;
+      n_flushed++;
+      q_drops_lo[entry.gq]++;
+      q_drops_hi[entry.gq]++;
+      release_entry(entry, t);
+    endfunction
+
+    // Drop mode as the admission stage may have seen it between the request
+    // and the first grant
+    function bit dropmode_possible(int gq, rp_packet pkt);
+      if (dropmode[gq]) return 1;
+      return restore_t[gq] >= 0 && restore_t[gq] + DROPMODE_SLACK >= pkt.t_enq;
+    endfunction
+
+    function bit dropmode_sure(int gq, rp_packet pkt);
+      return dropmode[gq] && storm_t[gq] + DROPMODE_SLACK < pkt.t_enq;
+    endfunction
+
+    // An entry appended to a flush-pending or drop-mode queue is released
+    function void flush_arrival(rp_packet pkt);
+      if (pkt.copies.size() == 0) begin
+        if (dropmode[pkt.gq]) flush_entry(pkt, now);
+        return;
+      end
+      foreach (pkt.copies[i])
+      if (dropmode[pkt.copies[i].gq] && !pkt.copies[i].dropped) flush_entry(pkt.copies[i], now);
+    endfunction
+
+    // Candidates ahead of the entry now starting were flushed
+    function void skip_flushed(int gq, int ptr);
+      while (queues[gq].size() > 0 && queues[gq][0].flush_cand && queues[gq][0].cells[0] != ptr)
+      flush_entry(queues[gq][0], now);
+    endfunction
+
+    // The block granted a pointer of a candidate, so the flush took it
+    function bit flush_on_reuse(int ptr);
+      rp_packet owner = ptr_owner[ptr];
+      if (owner != null && owner.copies.size() != 0) return flush_copies_on_reuse(owner, ptr);
+      if (owner == null || !owner.flush_cand || owner.cells_out != 0) return 0;
+      flush_entry(owner, now);
+      return !ptr_ref[ptr];
+    endfunction
+
+    // Candidates still queued well after the restore were flushed
+    function void settle_flush(longint t);
+      foreach (flush_cands[gq]) begin
+        if (flush_cands[gq] == 0 || dropmode[gq] || t - restore_t[gq] < RESTORE_SETTLE) continue;
+        for (int i = queues[gq].size() - 1; i >= 0; i--)
+        if (queues[gq][i].flush_cand) flush_entry(queues[gq][i], t);
+        flush_cands[gq] = 0;
+      end
     endfunction
 
     // ========================================================================
@@ -779,7 +1353,8 @@ package rp_tm_model_pkg;
       rp_packet head;
       if (queues[gq].size() == 0) return 0;
       head = queues[gq][0];
-      if (head.cells_out != 0) return 0;
+      if (head.cells_out != 0 || head.maybe) return 0;
+      if (dropmode[gq] || head.flush_cand) return 0;
       if (head.t_last_grant > t - PICK_SLACK) return 0;
       if (drr_last_pkt[gq] != null && drr_last_pkt[gq].t_last_deq < 0) return 0;
       if (drr_last_pkt[gq] != null && drr_last_pkt[gq].t_last_deq > t - PICK_SLACK) return 0;
@@ -1120,13 +1695,15 @@ package rp_tm_model_pkg;
     // ========================================================================
     function int backlog();
       int sum = 0;
-      foreach (queues[i]) sum += queues[i].size();
+      foreach (queues[i]) for (int k = 0; k < queues[i].size(); k++) if (!queues[i][k].maybe) sum++;
       foreach (port_cur[p]) if (port_cur[p] != null) sum++;
       return sum + pend.size() + (granting != null);
     endfunction
 
     function void final_checks(bit expect_empty);
       if (expect_empty) begin
+        settle_maybes();
+        if (copies_hi != 0) error($sformatf("%0d copy entries still held at the end", copies_hi));
         if (backlog() != 0)
           error($sformatf("%0d packets still in the model at the end", backlog()));
         if (in_use != 0) error($sformatf("%0d cells still referenced at the end", in_use));
@@ -1143,6 +1720,15 @@ package rp_tm_model_pkg;
           name, n_enq, n_malformed, n_admitted, n_drops, n_lossless_drops, n_in_between);
       $display("%s: grant beats %0d, deq cells %0d, deq packets %0d, marks %0d, peak cells %0d",
                name, n_grant_beats, n_deq_cells, n_deq_pkts, n_marks, in_use_max);
+      if (n_multicast != 0)
+        $display(
+            "%s: multicast %0d packets, %0d copies, %0d partly admitted, %0d undecided",
+            name,
+            n_multicast,
+            n_copies,
+            n_partial,
+            n_maybe
+        );
     endfunction
 
   endclass
