@@ -30,16 +30,17 @@ taken and the test or run that covers each. Test names are those of
         6-cell packet charges 6 and releases 2)                                       pool. Per-group stored counts (second review 4).
    7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a
         the same value, and the packet is never freed
-   8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         no test yet
-        stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        (storm test to come)
-   9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        no test yet
-        dropped                                                                       assert XOFF for the sending group                     (copy pool test to come)
-   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      not built yet
-                                                                                      RAM banks, copy link RAM behind a write buffer        (multicast)
+   8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         top_pfc_storm_1,
+        stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        top_pfc_wd_rules
+   9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        top_mc_copy_lossless
+        dropped                                                                       assert XOFF for the sending group
+   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      top_mc_release_burst
+                                                                                      RAM banks, copy link RAM behind a write buffer        (copy rate not measured
+                                                                                                                                            by a test)
    11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             top_quantum_rewrite
         queues look idle                                                              backlogged queue, otherwise at the group wrap
-   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    no test yet
-        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         (storm test to come)
+   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    top_pfc_flush_1,
+        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         top_pfc_wd_rules
    ===  ==================================================================  ========  ====================================================  ======================
 
 2 Second Review
@@ -66,3 +67,36 @@ held for the plan as written.
         intermittent queue send twice its share                                       group becomes empty
    ===  ==================================================================  ========  ====================================================  ======================
 
+
+3 Review of Later Changes
+=========================
+
+The changes below altered the architecture after the first landing: the
+scheduler was pipelined for the clock, the per-queue counters moved into
+register files, and the copy unit and its pool were built. Each was worked
+through with the cases below before it was taken.
+
+.. table:: Later change cases
+
+   ===  ==================================================================  ========  ====================================================  ======================
+   No.  Failing case                                                        Severity  Fix                                                   Covered by
+   ===  ==================================================================  ========  ====================================================  ======================
+   1    The eligibility summary is a cycle old and port status shows a      High      A port picked in the previous cycle counts as ready   top_line_rate,
+        pick's context two cycles late, so a port with one free context               only with both contexts free, and a port waits 3      rp_sched_chk
+        picked in cycle t still looks ready at t + 2                                  cycles after every evaluation
+   2    A calendar with two adjacent slots of one port gives that port      Medium    A slot passed while its port waits out its window is  top_calendar_adjacent
+        1 of 7 evaluations instead of 2 of 8                                          kept as a claim and served before the calendar
+   3    The DRR step reads status two cycles before its pick, so a queue    High      The pick is checked against its own cycle's status,   top_pause_mid_round,
+        can be paused, put in drop mode or flushed in between                         and a refused pick commits nothing                    top_nc_preempt
+   4    A counter clear meets a drain of the same queue in flight, and      High      The drain is cancelled at every stage and the         unit_csr_a
+        the drain writes the old sum back after the clear                             counter's written flag is cleared
+   5    A counter read meets a drain write of the same word                 Medium    The read adds the RAM word, the drain in flight and   unit_csr_a
+                                                                                      the pending count
+   6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a,
+        count before the drain comes around                                           cycles in build A), asserted in the checker           rp_csr_chk
+   7    An idle free list with a non-empty stack moves one pointer pair     Medium    The cache spills at six pointers and refills at two,  top_pwr_idle
+        between cache and RAM every cycle and never stops enabling the                so an idle list leaves its RAM alone
+        RAM
+   8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
+        while the first copy of its packet is already appended                        a descriptor write is never refused
+   ===  ==================================================================  ========  ====================================================  ======================

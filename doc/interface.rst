@@ -232,9 +232,14 @@ cycles is fixed by the rules below.
    Release and grant of one pointer in one cycle          A pointer freed by an m_deq handshake in cycle t can be granted
                                                           from cycle t + 1, never in cycle t.
    Enqueue and release with an empty free list            Grants wait. The released pointer is granted from the next cycle.
-   APB write and hardware increment of one counter        The hardware increment is lost only if the write clears the
-                                                          counter in the same cycle. A read returns the value before
-                                                          that cycle's increment.
+   APB read and hardware increment of one counter         The read returns the count before that cycle's increment. The
+                                                          increment is counted and seen by the next read.
+   APB clearing write and increment of one counter        The counter reads 0 after the write, and the increment of that
+                                                          cycle is lost. An increment in the next cycle is counted.
+   Counter drain and increment of one per-queue counter   Both are applied. The drain moves the pending count into the
+                                                          counter RAM, and the new increment stays pending.
+   Counter drain and APB read or clear of one counter     A read returns the same total as without the drain. A clear
+                                                          cancels the drain of that counter.
    APB write of a quantum and a round boundary            The shadow value is copied at the first boundary after the apply
                                                           bit is set. A write after the apply bit is set may or may not be
                                                           in that copy, so software writes every quantum before applying.
@@ -274,7 +279,10 @@ goes no further. ``dec_dest`` is the admitted subset of the destinations, and
 ``pkt_last`` the last cell of the packet. ``app_tail`` is the last cell of a
 unicast entry or the copy index of a copy entry, and becomes the queue's tail
 link address. A tail link write stores the QD of a newly appended entry into
-the link word of the previous tail's last cell.
+the link word of the previous tail's last cell, or into the copy link word of
+a copy tail. rp_mcast holds ``ctw_ready`` high. A descriptor write comes with
+the first copy of a multicast packet, and rp_bufmgr holds ``dsc_ready`` high
+because it keeps a buffer entry free for it.
 
 6.2 Dequeue path
 ----------------
@@ -299,7 +307,9 @@ the link word of the previous tail's last cell.
 A pick in cycle t reaches rp_qmgr and rp_pfcwd in cycle t. rp_qmgr pops the
 head in that cycle and presents the packet start in cycle t + 1. The scheduler
 only picks a queue whose head is valid, and only for a port with a free packet
-context in rp_deq.
+context in rp_deq. A pick in cycle t comes from the evaluation of its port in
+cycle t - 2, and a port is evaluated at most once in any 4 cycles, so two picks
+of one port are at least 4 cycles apart.
 
 ``ps_need_succ`` is high when the queue still holds entries after the pop and
 its next QD was not known at the pop. rp_deq then delivers the successor QD by
@@ -323,6 +333,11 @@ an earlier cycle. A cell is freed in the same cycle as, or after, the granted
 link read of that cell, never before. rp_deq sends a cell on ``m_deq`` only
 after the link read that the cell needs has been granted.
 
+For a copy entry rp_deq first reads the copy, which gives the packet ID and
+the successor QD. It sends no cell free for the copy's cells. In the cycle
+after the handshake of the copy's last cell it sends the copy free, and it
+then sends the count decrement for the packet.
+
 6.3 Releases, flush and status
 ------------------------------
 
@@ -335,7 +350,7 @@ after the link read that the cell needs has been granted.
    Ingress release W    bufmgr, admit       valid-only    irw_port, irw_pg[2:0], irw_cells[5:0]
    Egress release P     qmgr, admit         valid-only    erp_queue[GQ_W], erp_cells[5:0]
    Egress release F     qmgr, admit         valid-only    erf_queue[GQ_W], erf_cells[CNT_W]
-   Copy release         mcast, admit        valid-only    cprel_count[1:0]
+   Copy release         mcast, admit        count         cprel_count[1:0]
    Detached list        qmgr, bufmgr        valid/ready   det_qd[QD_W], det_count[CNT_W]
    Walker copy read     bufmgr, mcast       read, 2       wcr_copy[COPY_W]; response wcr_rsp_id[CELL_W], wcr_rsp_qd[QD_W]
    Walker copy free     bufmgr, mcast       valid-only    wcfree_copy[COPY_W]
@@ -350,9 +365,15 @@ after the link read that the cell needs has been granted.
    ===================  ==================  ============  ==============================================================
 
 A flush gives one detached list and one egress release for the whole list,
-in the cycle after the list is detached. A detached list with a count of 0 is
+in the cycle after the list is detached. From the cycle after that,
+``evt_q_flush_drop`` pulses once for every detached entry, one pulse per cycle.
+An append released as a drop pulses in the cycle after its handshake and puts
+the flush pulses back by one cycle. No list is detached before the cycle of
+the last pulse of the previous one. A detached list with a count of 0 is
 accepted and ignored. The release walker frees a copy entry on the walker copy
-free channel only after its walker copy read has answered. A count decrement for a packet must come at least one
+free channel only after its walker copy read has answered. ``cprel_count`` is
+the number of copies returned on the copy free and walker copy free channels in
+the previous cycle, 0 to 2. A count decrement for a packet must come at least one
 cycle after the handshake of that packet's descriptor write.
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
@@ -380,7 +401,30 @@ queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are
 Queue status reflects every pick and append accepted up to the previous cycle.
 Port status reflects every packet start accepted up to the previous cycle, so a
 pick in cycle t is seen in port status from cycle t + 2. The scheduler accounts
-for its own picks in flight.
+for its own picks in flight. It reads status at the points of its pipeline
+given in the next table, for a pick in cycle t.
+
+.. table:: Scheduler status reads
+
+   =========  ===========  ==================================================================
+   Cycle      Stage        Status read
+   =========  ===========  ==================================================================
+   t - 3      Summary      All queue, port and pause status, into the per-port eligibility
+                           summary. A port picked in cycle t - 4 counts as ready only with
+                           ``port_ctx_two``, since port status does not show that pick yet.
+   t - 2      Calendar     The summary, for the calendar, and queue and pause status of every
+                           port, for the DRR step. ``stat_sched_eval`` is high in this cycle.
+   t - 1      Operands     ``q_head_len`` of the chosen queue
+   t          Pick         Queue and pause status of the picked queue, ``port_ctx_one`` and
+                           ``port_credit`` of its port
+   =========  ===========  ==================================================================
+
+Status is therefore met by picks as follows. A queue whose ``q_paused``,
+``q_dropmode`` or ``q_inflight`` is high in cycle t, or whose ``q_head_valid``
+is low, is not picked in cycle t. A port without a free context or a credit in
+cycle t takes no pick in cycle t. A port that becomes eligible in cycle t can
+be evaluated from cycle t + 1, and ``stat_sched_eval`` is low in every cycle
+that follows a cycle in which no port was eligible.
 
 6.4 Configuration and events
 ----------------------------
@@ -394,7 +438,9 @@ and every bit is one count.
    ====================  ==================  ========================================
    Event                 Source              Counted as
    ====================  ==================  ========================================
-   evt_q_drop            admit, qmgr         Drop per queue
+   evt_q_drop            admit               Admission drop per queue
+   evt_q_flush_drop      qmgr                Drop-mode append or flushed entry per
+                                             queue
    evt_q_mark            admit               ECN mark per queue
    evt_malformed         admit               Malformed drop
    evt_lossless_drop     admit               Lossless drop
@@ -409,21 +455,25 @@ and every bit is one count.
 
 The simulation models of the RAM macros count every cycle in which a macro's
 chip enable is high, in the SystemVerilog package ``rp_sim_stats``
-(``ram_enables``, a 64-bit count). The testbench reads this count and
+(``ram_enables``, a 64-bit count). The register-file models count each read
+and each write enable separately. The testbench reads this count and
 ``stat_sched_eval`` for the low-power measurements.
 
 8 Registers
 ===========
 
 The registers are 32 bits wide and sit on the APB4 port at the byte offsets
-below. ``s_apb_paddr[1:0]`` and ``s_apb_pprot`` are ignored. Every access
-takes exactly one wait state. The register is read or written in the first
-cycle of the access phase, and ``s_apb_pready`` is high in the second.
+below. ``s_apb_paddr[1:0]`` and ``s_apb_pprot`` are ignored, and
+``s_apb_pstrb`` is used by writes only. Every access takes exactly one wait
+state. The register is read or written in the first cycle of the access phase
+(the cycle of the access), and ``s_apb_pready`` is high in the second.
 ``s_apb_pslverr`` is high, with ``s_apb_pready``, for an access to an
 unmapped offset and for a write to a read-only register. Such an access
 changes nothing, and a read of an unmapped offset returns 0. An entry of an
 array at or past the build's count is unmapped. A field narrower than 32 bits
 sits at bit 0, the bits above it read as 0 and writes to them are discarded.
+An access phase whose setup phase fell while ``rst_n`` was low also completes
+with ``s_apb_pslverr`` and has no effect.
 
 8.1 Access types
 ----------------
@@ -489,7 +539,8 @@ The block registers are listed below with their reset values per build.
 A write to APPLY raises ``cfg_apply`` for one cycle with the written bits,
 and the scheduler copies each named port's shadow quanta at its next round
 boundary. A calendar length outside 1 to 64 is not supported. SHARED_USED and
-FREE_CELLS are sampled in the cycle of the access.
+FREE_CELLS are sampled in the cycle of the access. SHARED_USED still includes
+the shared cells released in the previous cycle.
 
 The reset values fit the buffer. Every priority group of every port has a
 minimum of 8 cells and every lossless group a headroom of 80, so
@@ -504,9 +555,9 @@ The arrays below hold one 32-bit register per entry, at the base offset plus
 
 .. table:: Register arrays
 
-   ======  ==========  ===============  ====  ==========  =======================  =================================================
+   ======  ==========  ===============  ====  ==========  =======================  ============================================================
    Base    Name        Entries          Type  Bits        Reset                    Content
-   ======  ==========  ===============  ====  ==========  =======================  =================================================
+   ======  ==========  ===============  ====  ==========  =======================  ============================================================
    0x0080  PROFILE     16 (4 x 4)       RW    CNT_W-1:0   See below                MIN, HDRM, XOFF and XON of profiles 0 to 3
    0x0100  PRIO_MAP    QUEUES_PER_PORT  RW    2:0         q * 8 / QUEUES_PER_PORT  Priority of queue index q
    0x0200  CAL_SLOT    64               RW    PORT_W-1:0  See section 8.5          Port of calendar slot s
@@ -515,11 +566,11 @@ The arrays below hold one 32-bit register per entry, at the base offset plus
    0x1000  Q_QUANTUM   NUM_QUEUES       RW    16:0        9216                     Shadow quantum of queue q in bytes
    0x1400  Q_ALPHA     NUM_QUEUES       RW    2:0         5                        Alpha is 2 ** (value - 4)
    0x1800  Q_MARK      NUM_QUEUES       RW    CNT_W-1:0   NUM_CELLS                Mark level in cells
-   0x2000  Q_DROPS     NUM_QUEUES       CNT   31:0        0                        Admission drops and drop-mode append drops
+   0x2000  Q_DROPS     NUM_QUEUES       CNT   31:0        0                        Admission drops, drop-mode append drops and flushed entries
    0x2400  Q_MARKS     NUM_QUEUES       CNT   31:0        0                        ECN marks
    0x2800  Q_STORMS    NUM_QUEUES       CNT   31:0        0                        Storms declared
    0x2C00  Q_RESTORES  NUM_QUEUES       CNT   31:0        0                        Restores
-   ======  ==========  ===============  ====  ==========  =======================  =================================================
+   ======  ==========  ===============  ====  ==========  =======================  ============================================================
 
 Groups and queues are indexed globally (port * CLASS_GROUPS + group and port *
 QUEUES_PER_PORT + queue). The reset PG_PROFILE value selects profile 1 for the
@@ -547,12 +598,58 @@ profile 1 lossless, and profiles 2 and 3 reset to 0.
 8.4 Counters and flags
 ----------------------
 
-Every counter is 32 bits wide and saturates at 0xFFFFFFFF. A read returns
-the count before any increment in the cycle of the access. A write clears the
-count, and an increment in the cycle of the clearing write is lost. Q_DROPS
-adds 2 in a cycle in which both ``evt_q_drop`` and ``evt_q_flush_drop`` are
-high for its queue. A CREDIT_OVERFLOW flag that is set by an overflow in the
-cycle of its clearing write stays set.
+Every counter is 32 bits wide, reads 0 after reset and saturates at
+0xFFFFFFFF. A read returns every increment made before the cycle of the
+access and none made in it. A write clears the counter in the cycle of the
+access, whatever its data and strobes. An increment in that cycle is lost, and
+increments from the next cycle on are counted. Increments of different
+counters in one cycle are all counted, so a multicast drop that names several
+queues adds one to each of their Q_DROPS. Q_DROPS adds 2 in a cycle in which
+both ``evt_q_drop`` and ``evt_q_flush_drop`` are high for its queue. A
+CREDIT_OVERFLOW flag that is set by an overflow in the cycle of its clearing
+write stays set.
+
+The block counters are flops. The per-queue counters are kept in two
+register files with one read and one write port and one 64-bit word per
+queue. One holds Q_DROPS and Q_MARKS and the other Q_STORMS and Q_RESTORES,
+so the second is almost never enabled, and a read of one pair never delays the
+drain of the other. Every per-queue counter also has a narrow pending count in
+flops, which takes every increment at full rate.
+
+Each register file has a drain head that moves in queue order, wrapping
+round, to the next queue with a nonzero pending count. The queues are searched
+in segments of 16, and in each cycle the head either drains one queue or, when
+its segment has nothing more pending, moves on to the next segment. A drain
+takes the pending counts of the queue at the head, adds them to its word
+through a read-modify-write pipeline of three stages and writes the word. The
+pipeline forwards a word still in flight to a later read of the same queue.
+The register file is enabled only for a queue with a nonzero pending count, and
+the word is read only if the counter was written since reset or its last
+clear. A counter read takes the read port in its setup phase and adds the
+word, any drain in flight for that counter and the pending count, saturating
+the sum. The drain waits for that cycle only if it needs the read port too. In
+simulation each register file read and each write adds one to
+``ram_enables`` (section 7).
+
+The worst drain interval, from one drain of a queue to the next while the
+queue has increments, is ``ceil(3 * (NUM_QUEUES + S) / 2) + 1`` cycles, where
+S is ``ceil(NUM_QUEUES / 16)``, the number of segments. The head needs at most
+one step per queue and one per segment to come back to a queue, and APB
+accesses cost it at most one cycle of every three. Each pending count is wide
+enough for the increments of that interval at the full rate (2 per cycle for
+Q_DROPS, 1 for the others), so no increment is lost even with an increment on
+every queue in every cycle. The widths are listed below.
+
+.. table:: Pending count widths
+
+   =====================  ==========  ==========  ==========
+   Item                   Build A     Build B     Formal
+   =====================  ==========  ==========  ==========
+   Segments               9           4           1
+   Worst drain interval   231 cycles  103 cycles  15 cycles
+   Q_DROPS pending        9 bits      8 bits      5 bits
+   Other pending counts   8 bits      7 bits      4 bits
+   =====================  ==========  ==========  ==========
 
 8.5 Reset calendar
 ------------------
@@ -590,8 +687,9 @@ arms the bits that are set at that moment. The visit of the port's last queue
 clears the armed bits that no pause has set again since the first visit. A
 visit counts a queue as paused when its sticky bit is set, so a pause of a
 single cycle is seen by every queue of its port and priority at its next visit.
-``q_paused`` of a queue is high in the cycle after its ``pause_rx`` bit or its
-sticky bit is high, unless the queue is in drop mode in that cycle.
+``q_paused`` of a queue is high in the cycle after its ``pause_rx`` bit is
+high, unless the queue is in drop mode in that cycle. The sticky bits serve
+the scan only, so a queue can be picked again as soon as its pause ends.
 
 A queue is watched while it is lossless, backlogged (``q_nonempty``) and
 paused. The first visit that finds it so takes a start stamp. A pick of the
@@ -606,7 +704,8 @@ that cycle ``xoff_block`` is high for the queue's port and priority and
 ``q_paused`` is low. The queue is restored at a visit where its pause has been
 absent for at least WD_RESTORE ticks, counted from the first visit that found
 it absent, and ``q_flush_pending`` is low. This is never earlier than the
-second visit after the storm. The restore clears ``q_dropmode`` and pulses
+second visit after the storm, and a flush that outlasts the restore time
+delays the restore only to the first visit after the detach. The restore clears ``q_dropmode`` and pulses
 ``evt_q_restore`` in the same cycle.
 
 While WD_CTRL is 0 no storm is declared and no start stamp is kept. Queues

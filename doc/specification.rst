@@ -101,16 +101,18 @@ holds a minimum reservation, a headroom limit, an XOFF level and an XON level,
 all in cells. Each group keeps three counts: cells in its minimum reservation
 (``min_used``), cells in the shared pool (``shared_used``) and cells in its
 headroom (``hdrm_used``). The block keeps ``shared_total``, the sum of every
-group's ``shared_used``. A priority is lossless when its bit is set in the
-lossless mask (priorities 3 and 4 at reset).
+group's ``shared_used``. The SHARED_USED register shows ``shared_total`` with
+the shared cells released in the previous cycle not yet taken off. A priority
+is lossless when its bit is set in the lossless mask (priorities 3 and 4 at
+reset).
 
 An arrival of n cells is placed as follows, where m is the part that fits in the
 unused minimum, m = min(n, max(0, MIN - min_used)), and s = n - m.
 
 1. With s = 0 the packet is placed in the minimum reservation.
 2. Otherwise, if shared_total + s is at most the shared pool size, and the group
-   is lossy or its XOFF is low, m cells go to the minimum and s to the shared
-   pool.
+   is lossy or its XOFF (section 4.5) is low, m cells go to the minimum and s to
+   the shared pool.
 3. Otherwise, if the group is lossless and hdrm_used + s is at most the
    headroom limit, m cells go to the minimum and s to the headroom. Headroom
    that fills exactly on a packet's last cell is admitted.
@@ -138,12 +140,33 @@ charged n cells. A packet with no passing destination is dropped. A destination
 is marked when qused + n exceeds the queue's mark level. A queue's cells are
 released when its entry leaves the queue, at the pick or in a flush.
 
-Decisions are pipelined, and a decision in flight is visible to the next
-request, so the result equals processing in request order. A release is
-registered as it arrives and applied in the next cycle, and a decision sees
-every release that arrived before the cycle in which the decision is made. When a release and a charge meet on one
-group in one cycle, the release is taken from the stored counts first and the
-charge is placed after it.
+Decisions are pipelined at one request per cycle, and a decision in flight is
+visible to the next request, so the result equals processing in request order.
+The stages of a request accepted on s_enq in cycle t are listed below.
+
+.. table:: Admission pipeline
+
+   =========  ==============================================================
+   Cycle      Stage
+   =========  ==============================================================
+   t + 1      Request checks and the profile index of the ingress group
+   t + 2      Profile limits and egress limits, each less the packet
+   t + 3      Decision on the stored counts and the charges of the request
+              in the commit stage
+   t + 4      Copy pool check, counter updates and events
+   t + 5      Decision offered on m_dec
+   =========  ==============================================================
+
+A stall on m_dec holds every stage, and a held decision is taken again in each
+stalled cycle. Configuration registers are sampled as a request passes, so a
+request in flight while a register is written can see the old value or the new
+one.
+
+A release is registered as it arrives and applied in the next cycle. The
+decision of a request accepted in cycle t sees every release that arrived in
+cycle t + 1 or earlier, and during a stall also those of the stalled cycles.
+When a release and a charge meet on one group in one cycle, the release is
+taken from the stored counts first and the charge is placed after it.
 
 4.4 Drop and mark counting
 --------------------------
@@ -155,16 +178,29 @@ malformed request counts only as a malformed drop. A lossless drop is a drop of
 a lossless group's packet on ingress or by the copy pool, and a packet whose
 every destination failed its egress check is not a lossless drop. A copy-pool
 drop of a lossless packet counts as a lossless drop and not as a copy-pool
-drop. Marks count once per marked destination.
+drop. Marks count once per marked destination that is admitted, so a packet
+dropped whole, by the copy pool included, counts no mark.
 
 4.5 XOFF
 --------
 
 The XOFF of a lossless group is asserted when its ``shared_used`` reaches its
 XOFF level or any headroom is in use. It is deasserted when ``shared_used``
-falls to its XON level and the headroom is empty. Lossy groups never assert
-XOFF. A group whose port and priority has a queue in drop mode has its XOFF
-held low at the port.
+falls to its XON level and the headroom is empty. The XOFF level must be above
+the XON level. Where both conditions hold, XOFF is asserted. Lossy groups never
+assert XOFF, and a group whose priority leaves the lossless mask deasserts it at
+once.
+
+The placement of section 4.2 applies this rule to the counts that the decision
+sees, with the charges in flight, so a decision never acts on an XOFF that lags
+its own counts. ``xoff_tx`` changes one cycle after the stored counts that set
+or clear it, and carries the OR of the group's XOFF and its copy XOFF
+(section 8.4).
+
+A group whose port and priority has a queue in drop mode has both XOFFs held
+low on ``xoff_tx``. Inside rp_admit the group's XOFF keeps following its counts
+and still governs placement, and ``xoff_tx`` shows it again when the queue
+leaves drop mode.
 
 4.6 Grants and appends
 ----------------------
@@ -231,7 +267,26 @@ programmable length. A port is eligible when it has a free packet context, at
 least one credit and at least one eligible queue. From the current slot the
 scheduler takes the next slot whose port is eligible, so ports with nothing
 eligible are skipped and never evaluated. When no port is eligible, the
-scheduler evaluates nothing and ``stat_sched_eval`` stays low.
+scheduler evaluates nothing and ``stat_sched_eval`` stays low. The search reads
+a per-port eligibility summary registered from the status of the previous
+cycle.
+
+A port that is evaluated in cycle t cannot be evaluated again before cycle
+t + 4, because its step and pick are still in the pipeline. A slot of that port
+which the calendar passes in this window is not lost. The port keeps it as a
+claim and is evaluated ahead of the calendar in the first cycle after the
+window in which it is eligible. An evaluation on a claim leaves the calendar
+position where it is. A port holds at most 3 claims, and its claims lapse when
+it is found not eligible after its window. Where several ports hold claims, the
+lowest port number goes first.
+
+Each slot therefore gives its port one evaluation per calendar round, whether
+the slots of a port are adjacent or spread, and the calendar needs no spacing
+rule. With every port eligible, a port with k of the L slots gets k / L of the
+evaluations, up to one evaluation every 4 cycles. For example, a calendar of
+length 8 that holds port 0 in slots 0 and 1 and ports 1 to 6 in slots 2 to 7
+gives port 0 two of every 8 evaluations and each other port one. Evaluations
+that a port at this limit cannot use go to the other ports.
 
 The reset calendar of build A gives each 10 GbE port 2 slots and each 25 GbE
 port 5 slots, 42 in all, spread over the calendar. This gives every port about
@@ -318,39 +373,121 @@ time and its flush has detached the list, never before. Storms and restores
 are counted per queue.
 
 A flush detaches the queue's whole list at once, leaving the queue empty, and
-releases its entries in the background. The release walker frees a unicast
-entry's cells, reading each successor QD from a last cell. A copy entry has its
-reference count decremented and its copy returned, so cells that other ports
-still reference stay until their last copy leaves. The walk stops after the
-detached packet count. Appends to a flush-pending or drop-mode queue are
-released the same way as drops.
+releases its entries in the background. The egress accounting of the whole
+list is released with the detach. The release walker frees a unicast entry's
+cells and its ingress accounting, reading each successor QD from a last cell.
+Its link reads yield to those of rp_deq but are granted at least once in every
+8 cycles. A copy entry has its reference count decremented and its copy
+returned, so cells that other ports still reference stay until their last copy
+leaves. The walk stops after the detached packet count.
+
+Appends to a flush-pending or drop-mode queue are released the same way, as a
+list of one entry. The exception is an append whose tail link write was
+already waiting when the storm came. It completes into the list, and the
+flush waits for it. Every flushed entry and every released append counts as
+one drop of its queue in Q_DROPS. Neither counts as a lossless drop.
 
 8 Multicast
 ===========
 
-A multicast packet admitted to k destinations, k of two or more, gets k copy
-entries, one per cycle, each appended to its queue. The packet's descriptor
-(reference count k, length, ingress port and priority group) is written in the
-cycle of the first copy. A packet admitted to exactly one destination is
-enqueued as unicast. When a copy's last cell leaves, the packet's reference
-count is decremented and the copy returns to the pool. The copy that brings the
-count to zero hands the packet to the release walker, which frees its cells and
-releases its ingress accounting. Decrements go through one read-modify-write
-pipeline with forwarding, so consecutive decrements of one packet are exact.
+8.1 Copies
+----------
 
-The copy pool of 4,096 entries is accounted at admission. A lossy multicast
-packet is admitted only while the free copies after its own stay above the copy
-reserve. A lossless multicast arrival that brings the free copies below the
-copy XOFF level asserts XOFF for its ingress port and priority until the free
-copies rise above the copy XON level, and lossless arrivals after that may use
-the reserve. Only a lossless packet that finds the reserve used up is dropped,
-as a lossless drop. In numbers, with k admitted destinations and F free copies,
-a lossy packet passes while F - k is above the reserve, and a lossless packet
-passes while k is at most F. The copy XOFF of a group is set by any lossless
-multicast arrival of that group that leaves fewer free copies than the copy
-XOFF level, admitted or not, and every copy XOFF clears when the free copies
-exceed the copy XON level. Copy XOFF drives ``xoff_tx`` and does not change
-where cells are placed.
+rp_mcast takes completed packets from rp_bufmgr in order. A packet admitted to
+exactly one destination is passed on as one unicast append. A packet admitted
+to k destinations, k of two or more, gets k copy entries, one per cycle, in
+ascending port order, and each copy is appended to the packet's queue index on
+its port with that port's own ECN mark. The packet's descriptor (reference
+count k, length, ingress port and priority group) is written in the cycle of
+the first copy, so k copies take exactly k cycles. The next packet waits until
+the last copy has been made. The append stage is a register slice with a
+registered ready, so one entry per cycle reaches rp_qmgr while it takes them.
+
+A copy QD holds the copy flag, the copy index as its entry ID, and the
+packet's length, ingress port and priority group. The copy index also becomes
+the queue's tail link address, so the next append to that queue writes its QD
+into the copy link RAM.
+
+8.2 Copy pool and RAMs
+----------------------
+
+The pool holds ``COPY_ENTRIES`` copies (4,096) in two banks, selected by bit 0
+of the copy index, and each bank keeps its own free list. After reset a
+counter hands out the never-used indices of a bank in order. Released indices
+go to a cache of eight entries in flops, which spills a pair to the bank's
+stack RAM when it holds six and refills a pair when it holds two or fewer, so
+allocation and release at equal rates rarely touch the stack RAM and an idle
+list never does. The RAMs of the unit are listed below.
+
+.. table:: Copy RAMs (build A)
+
+   ============  =================  ============  ==============================
+   RAM           Banks              Per bank      Contents
+   ============  =================  ============  ==============================
+   Copy          2, index bit 0     2,048 x 14    Packet ID of each copy
+   Copy link     4, index [1:0]     1,024 x 38    Successor QD of each copy
+   Free stack    2, index bit 0     1,024 x 22    Free indices of the bank, in
+                                                  pairs
+   ============  =================  ============  ==============================
+
+In each cycle the copy RAM serves one entry read, either a copy read from
+rp_deq or a walker copy read from the release walker, and these two take turns
+when both wait. An entry read also reads the copy link RAM at the same index.
+A new copy takes its index from the bank that the entry read does not use,
+and its packet ID is written into the copy RAM in that cycle. When only the
+bank of the waiting read has free copies, the read and the new copy take turns
+for it.
+
+The copy link RAM has four banks and a write buffer of four entries in front. A
+copy link write to an index already in the buffer replaces that entry. A copy
+prefetch from rp_qmgr can read in the same cycle as an entry read when the two
+fall in different banks, and they take turns for one bank. Buffered writes
+drain into banks that have no read in that cycle. A full buffer drains its
+first entry, refusing a read of that entry's bank in that cycle, and a new
+write takes that entry, so a copy link write never waits. A read whose index is
+in the buffer returns the buffered QD. Every read is answered two cycles after
+its handshake with the value of the last write accepted in an earlier cycle.
+
+8.3 Release
+-----------
+
+When a copy's last cell leaves on ``m_deq``, rp_deq returns the copy index on
+the copy free channel and asks rp_bufmgr to decrement the packet's reference
+count. The cells of a copy are not freed as they leave, and its ingress
+accounting is not released there. The copy that brings the count to zero
+hands the packet to the release walker, which frees its cells and releases its
+ingress accounting. A flushed copy, or a copy appended to a queue in drop mode,
+is read by the walker, which decrements the count and returns the copy in the
+same way, so cells that other ports still reference stay until their last
+copy leaves.
+
+Decrements from rp_deq and from the walker go through one read-modify-write
+pipeline on the descriptor RAM. It compares each index with the decrements in
+flight and with its write buffer of seven entries and forwards the newest
+value, so it takes one decrement per cycle even when consecutive decrements
+name one packet. A decrement enters the pipeline only while the buffer keeps a
+free entry for a descriptor write, so a descriptor write is never refused.
+Every released copy is reported to rp_admit on ``cprel_count`` one cycle after
+its copy free.
+
+8.4 Copy pool accounting
+------------------------
+
+The copy pool is accounted at admission. The free count F is ``COPY_ENTRIES``
+less the copies charged to admitted packets and not yet returned on
+``cprel_count``. A packet that passes its ingress and egress checks on k
+destinations, k of two or more, is checked against F in the commit stage. If
+it passes, its k copies are charged at once, so the next request sees them.
+
+A lossy packet passes while F - k is above the copy reserve. A lossless packet
+passes while k is at most F, so lossless arrivals may use the reserve. A packet
+that fails is dropped whole and counts as a lossless drop if it is lossless and
+as a copy-pool drop otherwise (section 4.4).
+
+A lossless arrival of k copies that leaves F - k below the copy XOFF level sets
+the copy XOFF of its ingress group, whether it passes or not. Every copy XOFF
+clears when F is above the copy XON level. Copy XOFF drives ``xoff_tx`` with
+the group's XOFF (section 4.5) and does not change where cells are placed.
 
 9 Low Power
 ===========
@@ -363,6 +500,11 @@ the watchdog scan slows to one queue per 16 cycles while no lossless queue is
 paused. Within 64 cycles of the last cell leaving, the block asserts no RAM
 enable and makes no scheduler evaluation. At 25% uniform load a cell costs at
 most 5 SRAM accesses.
+
+The per-queue drop, mark, storm and restore counts are held in two register
+files of one word per queue, behind narrow pending counts in flops. A register
+file is enabled only to drain a queue that has pending counts, or for an APB
+read of a counter (section 8.4 of the Rockport-TM Interface).
 
 10 Reset
 ========
