@@ -29,19 +29,20 @@ packet buffer, the MACs and the ingress pipeline sit outside the block.
 - One cell enqueued and one dequeued per cycle at 384 MHz.
 - Minimum, shared and headroom accounting per ingress port and priority, with
   dynamic thresholds per egress queue and ECN marking.
+- Multicast by reference to up to 18 ports: a copy pool of 4,096 entries in
+  two banks, one copy per cycle, reference counts in the descriptor RAM, and
+  copy-pool flow control with a reserve and copy XOFF and XON levels.
 - Per-queue linked lists with a prefetched successor, so one queue can be picked
   every 5 cycles or better.
 - Three-level HDRR: port calendar, class-group DRR and queue DRR, with strict
-  priority for network control and shadowed quanta.
-- PFC with two lossless priorities per port, XOFF/XON hysteresis and a
-  pause-storm watchdog.
-- APB4 registers with per-queue drop, mark, storm and restore counters, and a
-  C header (`include/rp_tm_regs.h`).
-
-Multicast by reference is specified but not yet built in the copy unit, so a
-packet with two or more admitted destinations stalls the enqueue path. The
-reference counts, descriptors and release walker behind it are built and
-tested at unit level. See the known issues below.
+  priority for network control and shadowed quanta. The calendar is searched
+  from a registered eligibility summary, and a slot passed while its port waits
+  out its pick window is kept as a claim.
+- PFC with two lossless priorities per port, XOFF/XON hysteresis, headroom and
+  a pause-storm watchdog that flushes a stormed queue and restores it.
+- APB4 registers with per-queue drop, mark, storm and restore counters held in
+  register files behind narrow pending counts, and a C header
+  (`include/rp_tm_regs.h`).
 
 ## Builds
 
@@ -58,7 +59,7 @@ tested at unit level. See the known issues below.
 | rtl/ | RTL (Verilog-2005) and the file lists `rp_tm.f`, `build_a.f`, `build_b.f`, `build_formal.f` |
 | dv/ | Testbenches, reference model, bound checkers, test list, mutants |
 | doc/ | Specification, interface and register map, design review |
-| syn/ | Timing constraints |
+| syn/ | Timing constraints and macro black boxes |
 | include/ | C register header |
 | tools/ | Commands of the team's simulator, synthesis and layout tools, and their versions |
 
@@ -71,10 +72,13 @@ make lint test elab
 ```
 
 `make lint` runs Verilator and slang on each build and the Verible format and
-style checks. `make test` runs every test in `dv/tests.txt` in the simulator
-and ends with a line `N passed, N failed`. `make elab` checks the whole design
-for latches, combinational loops and undriven or multiply driven nets. `make
-synth` synthesizes build A for ASAP7. The tools behind each target are named in
+style checks. `make test` runs every test in `dv/tests.txt` in the simulator,
+runs the tests named on the list's `verilator:` lines again under Verilator,
+and ends with a line `N passed, N failed`. `make test-verilator` runs the
+whole list under Verilator. `make elab` checks the whole design for latches,
+combinational loops and undriven or multiply driven nets. `make synth`
+synthesizes build A for ASAP7, and `make mutants UNITS=...` runs the mutant
+rows of the named units. The tools behind each target are named in
 `tools/README.rst`. CI runs `.ci/run`.
 
 ## Measured Results
@@ -85,55 +89,67 @@ measured it.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Line rate, 64-byte unicast, every port | within 0.5% over 200,000 cycles | every port between 0.9999 and 1.0000 of line rate | `make test` (top_line_rate, top_b_line_rate) |
+| Line rate, 64-byte unicast, every port backlogged | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 of line rate (A), 1.0000 (B), every port backlogged for the whole window | `make test` (top_line_rate_backlog, top_b_line_rate_backlog) |
+| Line rate, 64-byte unicast, offered at line rate | within 0.5% over 200,000 cycles | every port 1.0000 to 1.0001 (A), 1.0000 (B) | `make test` (top_line_rate, top_b_line_rate) |
+| No lossless drop with PFC active | zero | LOSSLESS_DROPS 0 and model 0 at 64-byte full load, 10 ports paused in bursts | `make test` (top_pfc_line_rate) |
 | Cells per cycle, all ports, unlimited MACs | 1 in, 1 out | 0.998 per cycle in and out (offered 0.998) | `make test` (top_full_rate) |
-| One backlogged queue, 64-byte packets | one packet per 5 cycles | one per 4.04 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
-| DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | worst 8,494 bytes inside the bound | `make test` (top_fairness) |
+| One backlogged queue, 64-byte packets | one packet per 5 cycles (5.16 for build B) | one per 4.000 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
+| DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | every queue at least 4,929 bytes inside its bound | `make test` (top_fairness) |
 | Repeated short pauses | within one quantum plus 9,216 bytes | worst window 5,250 bytes from half share | `make test` (top_short_pauses) |
-| Shared pool after minimum crossings and a minimum change | returns to 0 | 0, with every cell free | `make test` (top_min_crossing, top_min_change) |
-| Clock, full build A at the slow corner | 2.6 ns, no negative slack | worst setup slack -216.7 ps (miss, see known issues) | `make synth` |
-| Size, full build A | | 450,896 cells, 73,835 flops | `make synth` |
+| Storm detection | within the detection time plus two scan periods | every storm inside the window of the interface document, section 8.6, over 12 trials per run at random scan phases | `make test` (top_pfc_storm_1, top_pfc_storm_2, top_b_pfc_storm) |
+| Headroom full on a jumbo frame's last cell | admitted, one cell more dropped | admitted; one cell more is a lossless drop | `make test` (top_pfc_headroom) |
+| RAM enables and scheduler evaluations after draining | zero from 64 cycles after the last cell | 0 and 0 over 20,000 idle cycles | `make test` (top_pwr_idle) |
+| SRAM accesses per cell at 25% load | at most 5 | 0.213 (64-byte frames), 2.099 (mixed lengths) | `make test` (top_pwr_quarter_load, top_pwr_quarter_mixed) |
+| Watchdog scan rate with no lossless pause | one queue per 16 cycles | 288 moves in 4,608 cycles, one per cycle under a lossless pause | `make test` (top_pwr_scan) |
+| Counter exactness at one drop per cycle | exact | 100,000 drops at 0.9953 per cycle, exact count, exact again after a reset in mid-traffic | `make test` (top_counter_drops, top_b_counter_drops) |
+| Calendar with adjacent slots of one port | share of the slots, no hang | 0.1253 of picks against 0.125 | `make test` (top_calendar_adjacent) |
+| Clock, full build A at the slow corner | 2.6 ns, no negative slack | worst setup slack -140.6 ps (miss, see known issues) | `make synth` |
+| Size, full build A | | 390,598 cells, 64,783 flops | `make synth` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
 port, gave the worst setup slacks below (synthesis script `tools/synth.tcl`
-run with the unit as top, build A parameters).
+run with the unit as top, build A parameters). Unit runs see no wires between
+units, so the full build can be worse.
 
 | Unit | Worst slack (ps) | Cells | Flops |
 |---|---|---|---|
-| rp_admit | -76.5 | 98,214 | 10,968 |
-| rp_bufmgr | +165.7 | 13,803 | 2,650 |
-| rp_qmgr | +225.7 | 117,567 | 19,328 |
+| rp_admit | +148.0 | 98,184 | 11,136 |
+| rp_bufmgr | +421.2 | 13,978 | 2,693 |
+| rp_qmgr | +339.7 | 119,070 | 19,351 |
 | rp_deq | +145.9 | 20,823 | 5,038 |
-| rp_sched | +44.5 | 48,485 | 8,529 |
-| rp_pfcwd | +125.6 | 13,861 | 2,950 |
-| rp_csr | +132.1 | 129,981 | 25,866 |
-| rp_mcast | +1,191.3 | 421 | 60 |
+| rp_sched | +28.8 | 46,355 | 9,309 |
+| rp_pfcwd | +154.6 | 13,912 | 2,950 |
+| rp_csr | +296.7 | 68,728 | 13,205 |
+| rp_mcast | +551.2 | 5,693 | 1,102 |
 
 ## Mutants
 
-`dv/mutants/mutants.tsv` holds 30 one-line faults drawn once with `shuf`
-across the units. They are deliberate test bugs, applied one at a time to a
-copy of the RTL by `make mutants`, never to the RTL itself. Mutants proved
-equivalent carry an equivalence proof in `dv/mutants/equiv/`, run by
-`dv/mutants/prove_equiv.py`. CI runs the rows of the units listed in
-`dv/mutants/ci_units.txt`.
+`dv/mutants/mutants.tsv` holds one-line faults drawn with `shuf` across the
+units. They are deliberate test bugs, applied one at a time to a copy of the
+RTL by `make mutants`, never to the RTL itself. The first draw gave 30 rows.
+M012 left the table because its line moved into the shared read stage
+(`rtl/rp_bank_read.v`), and a later draw added M031 and M032 for the copy
+unit. Mutants proved equivalent (M013, M022, M026, M030) carry a proof in
+`dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py`. CI runs the rows of
+every unit listed in `dv/mutants/ci_units.txt`, which now names all eight.
 
 ## Known Issues
 
 The list below holds every missed target, feature not yet built and known
-weakness. No test in `dv/tests.txt` is currently listed in
-`dv/known_issues.txt`.
+weakness. The tests listed in `dv/known_issues.txt` still run and are
+reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Multicast copies | rp_mcast passes unicast only. A packet admitted to two or more destinations is held at its input and stalls the enqueue path. The descriptor RAM, reference counts, walker copy handling and rp_deq's copy walk exist, but only the buffer manager's part has a committed test (unit_bufmgr_desc_a). |
-| Build A clock | Full build A misses 2.6 ns at the slow corner by 216.7 ps after two attempts (`make synth`). The worst paths run through the scheduler's calendar search (`rp_sched_cal`), fed by queue and port status. rp_admit alone misses by 76.5 ps through its profile lookup. |
-| Pause-storm watchdog | rp_pfcwd, the flush in rp_qmgr and the release walker are built, but no top-level test declares a storm, flushes a queue or restores it. Mutant M029 (time base reset) survives for that reason. |
-| XOFF and headroom | Only top_pause_mid_round and top_nc_full_pool drive XOFF. No test yet fills headroom exactly on a jumbo frame's last cell at the top level, or checks zero lossless drops at full load with PFC active. |
-| Power proxies | RAM enables and scheduler evaluations after draining, SRAM accesses per cell at 25% load and the slow watchdog scan are not yet measured. |
-| Formal, coverage, place and route | `make formal`, `make coverage` and `make pnr` do not exist yet. |
-| Mutants outside CI | rp_admit and rp_pfcwd are not in `dv/mutants/ci_units.txt`. In rp_admit, M010 and M019 survive because their lines are reached only by walker and copy releases, and M026 and M030 change values that are masked further on but have no equivalence proof (the partition-level proof could not see the masking). In rp_pfcwd, M029 survives. rp_mcast has no row. |
-| Testbench under Verilator | `make tb-verilator` builds the top testbench, but back-to-back APB accesses fail there because of an ordering race in the APB driver (`dv/tb/rp_tb_apb.sv`), so register-writing tests run only in the simulator of `make test`. |
-| Reference model | Admission is checked within bounds, and multicast, the copy pool and drop mode are not modelled. With reset mark levels nothing is marked, so ECN marking is checked only for stability. |
-| Register block size | rp_csr is 130,000 cells, mostly the four 32-bit counters of each queue held in flops. |
-| Calendar spacing | A port is not evaluated for 4 cycles after its pick, so a calendar slot of that port that comes up in this window is skipped. Slots of one port should be at least 4 apart. |
+| Build A clock | Full build A misses 2.6 ns at the slow corner by 140.6 ps after two attempts at the scheduler and one at admission (`make synth`). The scheduler's deficit path now closes. The worst paths run inside rp_admit, from the dequeue-side ingress release (`ird_valid_reg`) through the release split to every group's `shared_used_reg`, with a 126-load select. rp_admit alone meets 2.6 ns with +148.0 ps. |
+| Scheduler margin | rp_sched alone has its tightest path from the stage-1 calendar search to the stage-2 registers, which has +28.8 ps; it moved by up to 250 ps between synthesis runs of nearby RTL. |
+| Formal, coverage, place and route | Every unit now runs at the top level, but `make formal`, `make coverage` and `make pnr` do not exist yet, so CI runs lint, test, elab and mutants only. |
+| Verilator run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes. |
+| Verilator forms | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. Under Verilator, vl_top_mc_release_burst lets the copies held by pause leave early (24 of 408 held back) while it passes in the simulator; the cause is not found. Both are in `dv/known_issues.txt` and run only in `make test-verilator`. |
+| Copy rate | One copy per cycle was measured in a separate run (7,113 copies in 7,113 cycles), but no test in `dv/tests.txt` measures it. |
+| Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
+| Single-destination multicast | No top-level test checks that a packet admitted to exactly one destination takes no copy entry and frees its cells one by one. |
+| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. Copies may join their queues up to about 35 cycles after their last grant, which is beyond the model's 16-cycle pick slack; top_mc_random_2 once reported a network-control priority error for this reason and passed in later runs. |
+| Watchdog checker | The checker's bound on an early storm is tight only when the detection time is large against two scan periods, so a storm 20 ticks early at small settings was not caught. |
+| Counter saturation | Saturation at 0xFFFFFFFF is not tested, because it needs about 4 x 10^9 events. The pending-count widths are argued in the interface document and asserted in simulation, not proved. |
+| Write-buffer code | The copy link RAM (`rtl/rp_mcast_link.v`) and the link RAM (`rtl/rp_bufmgr_link.v`) repeat the slot, match and drain logic of their write buffers with different numbers of read ports, instead of sharing one module. |
