@@ -626,6 +626,211 @@ task automatic test_mc_random(int packets);
 endtask
 
 // ============================================================================
+// Copy rate with a packet always waiting
+// ============================================================================
+
+// Appends and waiting packets at the copy unit
+bit     mc_rate_watch;
+longint mc_rate_cycles;
+longint mc_rate_appends;
+longint mc_rate_held;
+longint mc_rate_empty;
+longint mc_rate_starts;
+
+always @(posedge clk) begin
+  if (rst_n && mc_rate_watch) begin
+    mc_rate_cycles++;
+    if (dut.app_valid && dut.app_ready) mc_rate_appends++;
+    if (dut.app_valid && !dut.app_ready) mc_rate_held++;
+    if (!dut.pkt_valid) mc_rate_empty++;
+    if (m_deq_valid && m_deq_ready && m_deq_first) mc_rate_starts++;
+  end
+end
+
+task automatic test_mc_copy_rate();
+  string  name = "mc_copy_rate";
+  int     fanout_max = (NUM_PORTS > 17) ? 17 : NUM_PORTS - 1;
+  int     fanout_min = (fanout_max > 8) ? 8 : 2;
+  int     packets = 240;
+  int     window = 1200;
+  int     copies = 0;
+  longint start;
+  real    rate;
+
+  watchdog_limit = cycle + 1000000;
+  set_mac_unlimited();
+
+  mc_rate_cycles  = 0;
+  mc_rate_appends = 0;
+  mc_rate_held    = 0;
+  mc_rate_empty   = 0;
+  mc_rate_starts  = 0;
+
+  fork
+    begin
+      for (int i = 0; i < packets; i++) begin
+        bit [31:0] dest = mc_subset(rand_range(fanout_min, fanout_max));
+        copies += $countones(dest);
+        mc_push(rand_range(1, 256), $urandom % NUM_PORTS, 0, dest, 0);
+      end
+    end
+    begin
+      // Window opens once the completed-packet channel has backed up
+      start = cycle;
+      while (!dut.pkt_valid && cycle - start < 10000) @(posedge clk);
+      wait_cycles(100);
+      mc_rate_watch = 1;
+      wait_cycles(window);
+      mc_rate_watch = 0;
+    end
+  join
+
+  wait_drained(400000);
+  rate = real'(mc_rate_appends) / real'(mc_rate_cycles);
+  $display("%s: %0d packets, %0d copies requested", name, packets, copies);
+  $display("%s: window %0d cycles, %0d appends, %.3f copies per cycle", name, mc_rate_cycles,
+           mc_rate_appends, rate);
+  $display("%s: append held %0d cycles, no packet waiting %0d cycles, %.3f m_deq packets per cycle",
+           name, mc_rate_held, mc_rate_empty, real'(mc_rate_starts) / real'(mc_rate_cycles));
+  if (mc_rate_cycles != window) tb_error($sformatf("window of %0d cycles", mc_rate_cycles));
+  if (mc_rate_empty != 0)
+    tb_error($sformatf("no packet waited at the copy unit in %0d window cycles", mc_rate_empty));
+  if (rate < 0.95) tb_error($sformatf("%.3f copies per cycle, expected at least 0.95", rate));
+  mc_check_counters(name);
+  expect_idle_buffer(name);
+endtask
+
+// ============================================================================
+// One admitted destination is unicast
+// ============================================================================
+
+// m_deq cells of one port
+bit     mc_port_watch;
+int     mc_port;
+longint mc_port_cells;
+
+always @(posedge clk) begin
+  if (rst_n && mc_port_watch && m_deq_valid && m_deq_ready && int'(m_deq_port) == mc_port)
+    mc_port_cells++;
+end
+
+task automatic test_mc_single_dest();
+  string        name = "mc_single_dest";
+  int           fanout = NUM_PORTS - 1;
+  int           source = NUM_PORTS - 1;
+  int           target = 0;
+  bit    [31:0] beyond = ~((32'd1 << NUM_PORTS) - 1);
+  bit    [31:0] dest = (32'd1 << fanout) - 1;
+  int           filler = (model.num_copies - model.cfg_copy_reserve - 1) / fanout;
+  int           singles = 40;
+  int           pairs = 3;
+  int           free_copies;
+  int           expected_drops = 0;
+  int           shared_default = model.cfg_shared_size;
+  int           packet_cells = 36;
+  int           free_before;
+  int           held;
+  int           last;
+  int           steps = 0;
+  logic  [31:0] drops_before;
+  logic  [31:0] value;
+
+  watchdog_limit = cycle + 2000000;
+  if (NUM_PORTS >= 32) tb_error("no destination bit above NUM_PORTS");
+
+  // Loose thresholds so that only the copy pool can drop
+  set_shared_size(MC_FILL_POOL);
+  for (int p = 0; p < NUM_PORTS; p++) mc_set_alpha(p * QUEUES_PER_PORT, 7);
+  set_mac_unlimited();
+  for (int p = 0; p < fanout; p++) mc_stall(p);
+  u_apb.read(MC_COPY_DROPS, drops_before);
+
+  // Copy pool filled to a few entries above the reserve by held copies.
+  // The MACs take the copies of their credits first, so the fill is topped
+  // up from the model count once those have left.
+  for (int i = 0; i < filler; i++) mc_push(64, source, 0, dest, 0);
+  mc_wait_stored(200000);
+  wait_cycles(500);
+  if (model.copies_lo != model.copies_hi) tb_error("model copy count undecided");
+  free_copies = model.num_copies - model.copies_hi;
+  while (free_copies > model.cfg_copy_reserve + 3) begin
+    int k = free_copies - model.cfg_copy_reserve - 3;
+    if (k > fanout) k = fanout;
+    if (k < 2) k = 2;
+    mc_push(64, source, 0, (32'd1 << k) - 1, 0);
+    free_copies -= k;
+  end
+  mc_wait_stored(200000);
+  if (model.num_copies - model.copies_hi != free_copies)
+    tb_error($sformatf(
+             "model holds %0d copies, expected %0d", model.copies_hi, model.num_copies - free_copies
+             ));
+
+  // Single destinations with ignored bits, then lossy pairs at the reserve.
+  // A copy entry taken by any single would push the pairs into the reserve.
+  for (int i = 0; i < singles; i++) mc_push(64, source, 0, beyond | (32'd1 << (i % fanout)), 0);
+  for (int i = 0; i < pairs; i++) begin
+    mc_push(64, source, 0, 32'd3, 0);
+    if (free_copies - 2 > model.cfg_copy_reserve) free_copies -= 2;
+    else expected_drops++;
+  end
+  mc_wait_stored(200000);
+
+  u_apb.read(MC_COPY_DROPS, value);
+  value -= drops_before;
+  $display("%s: %0d singles, %0d pairs, %0d copies held, COPY_DROPS %0d, expected %0d", name,
+           singles, pairs, model.copies_hi, value, expected_drops);
+  if (value != expected_drops)
+    tb_error($sformatf("COPY_DROPS rose by %0d, expected %0d", value, expected_drops));
+  if (model.copies_hi != model.num_copies - free_copies)
+    tb_error($sformatf(
+             "model holds %0d copies, expected %0d", model.copies_hi, model.num_copies - free_copies
+             ));
+  mc_expect_free(name, "with the copies held");
+
+  set_mac_unlimited();
+  wait_drained(400000);
+  mc_check_counters(name);
+  expect_idle_buffer(name);
+
+  // Two long packets with ignored bits leave at line rate. Sampled every 100
+  // cycles, cells freed one by one show many levels, while cells freed by
+  // the walker after the last one would show one or two.
+  mc_stall(target);
+  mc_push(256 * packet_cells, source, 0, beyond | (32'd1 << target), 0);
+  mc_push(256 * packet_cells, source, 0, beyond | (32'd1 << target), 0);
+  mc_wait_stored(100000);
+  mc_expect_free(name, "with two packets held");
+  u_apb.read(REG_FREE_CELLS, value);
+  free_before      = value;
+  last             = value;
+  held             = NUM_CELLS - free_before;
+
+  mc_port          = target;
+  mc_port_cells    = 0;
+  mc_port_watch    = 1;
+  mac_rate[target] = line_rate(target);
+  while (mc_port_cells < held - 2 && model.in_use > 0) begin
+    wait_cycles(100);
+    u_apb.read(REG_FREE_CELLS, value);
+    if (value > last && value < free_before + held) steps++;
+    if (value < last) tb_error($sformatf("FREE_CELLS fell from %0d to %0d", last, value));
+    if (value + 2 < NUM_CELLS - model.in_use || value > NUM_CELLS - model.in_use + 2)
+      tb_error($sformatf("FREE_CELLS %0d, model %0d", value, NUM_CELLS - model.in_use));
+    last = value;
+  end
+  mc_port_watch = 0;
+  $display("%s: FREE_CELLS rose in %0d steps while %0d cells left", name, steps, mc_port_cells);
+  if (held < packet_cells) tb_error($sformatf("only %0d cells held before the MAC ran", held));
+  if (steps < held / 2) tb_error($sformatf("FREE_CELLS rose in only %0d steps", steps));
+
+  set_mac_unlimited();
+  wait_drained(200000);
+  set_shared_size(shared_default);
+  expect_idle_buffer(name);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic mcast_tests(input string name, output bit found);
@@ -638,6 +843,8 @@ task automatic mcast_tests(input string name, output bit found);
     "mc_copy_lossy":     test_mc_copy_lossy();
     "mc_copy_lossless":  test_mc_copy_lossless();
     "mc_random":         test_mc_random(1500);
+    "mc_copy_rate":      test_mc_copy_rate();
+    "mc_single_dest":    test_mc_single_dest();
     default:             found = 0;
   endcase
 endtask
