@@ -306,7 +306,8 @@ def main():
     builds = None
     if args.verilator is not None:
         # The first test of each build goes first, so the builds start
-        # together, and their compiler jobs share the test jobs
+        # together. Each build compiles with half the jobs, because the two
+        # top testbench builds are the longest step of the run.
         keys = set()
         first = []
         rest = []
@@ -325,7 +326,7 @@ def main():
         runs = first + rest
         builds = VerilatorBuilds(args.verilator, args.verilator_flags, args.root,
                                  os.path.abspath(os.path.join(args.logs, "verilator")),
-                                 max(1, args.jobs // max(1, len(keys))))
+                                 max(2, args.jobs // 2))
     passed = failed = known_failed = 0
     for problem in problems:
         print(f"FAIL  {problem}", flush=True)
