@@ -34,9 +34,8 @@ taken and the test or run that covers each. Test names are those of
         stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        top_pfc_wd_rules
    9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        top_mc_copy_lossless
         dropped                                                                       assert XOFF for the sending group
-   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      top_mc_release_burst
-                                                                                      RAM banks, copy link RAM behind a write buffer        (copy rate not measured
-                                                                                                                                            by a test)
+   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      top_mc_copy_rate
+                                                                                      RAM banks, copy link RAM behind a write buffer
    11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             top_quantum_rewrite
         queues look idle                                                              backlogged queue, otherwise at the group wrap
    12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    top_pfc_flush_1,

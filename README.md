@@ -102,6 +102,7 @@ measured it.
 | SRAM accesses per cell at 25% load | at most 5 | 0.213 (64-byte frames), 2.099 (mixed lengths) | `make test` (top_pwr_quarter_load, top_pwr_quarter_mixed) |
 | Watchdog scan rate with no lossless pause | one queue per 16 cycles | 288 moves in 4,608 cycles, one per cycle under a lossless pause | `make test` (top_pwr_scan) |
 | Counter exactness at one drop per cycle | exact | 100,000 drops at 0.9953 per cycle, exact count, exact again after a reset in mid-traffic | `make test` (top_counter_drops, top_b_counter_drops) |
+| Copies per cycle with a multicast packet waiting | one per cycle | 1.000 (1,200 appends in 1,200 cycles) | `make test` (top_mc_copy_rate) |
 | Calendar with adjacent slots of one port | share of the slots, no hang | 0.1253 of picks against 0.125 | `make test` (top_calendar_adjacent) |
 | Clock, full build A at the slow corner | 2.6 ns, no negative slack | worst setup slack -140.6 ps (miss, see known issues) | `make synth` |
 | Size, full build A | | 390,598 cells, 64,783 flops | `make synth` |
@@ -141,14 +142,13 @@ reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Build A clock | Full build A misses 2.6 ns at the slow corner by 140.6 ps after two attempts at the scheduler and one at admission (`make synth`). The scheduler's deficit path now closes. The worst paths run inside rp_admit, from the dequeue-side ingress release (`ird_valid_reg`) through the release split to every group's `shared_used_reg`, with a 126-load select. rp_admit alone meets 2.6 ns with +148.0 ps. |
+| Build A clock | Full build A misses 2.6 ns at the slow corner by 140.6 ps after two attempts at the scheduler and two at admission (`make synth`). The scheduler's deficit path now closes. The worst paths run inside rp_admit, from the dequeue-side ingress release (`ird_valid_reg`) through the release split to every group's `shared_used_reg`, with a 126-load select. rp_admit alone meets 2.6 ns with +148.0 ps. A further change that summed the two releases on arrival moved that path to +23.0 ps, but the full build then reported -222.6 ps on the request-stage alpha select (`pre_thr_reg`) and the watchdog's `g_queue` registers, so it was not taken. |
 | Scheduler margin | rp_sched alone has its tightest path from the stage-1 calendar search to the stage-2 registers, which has +28.8 ps; it moved by up to 250 ps between synthesis runs of nearby RTL. |
 | Formal, coverage, place and route | Every unit now runs at the top level, but `make formal`, `make coverage` and `make pnr` do not exist yet, so CI runs lint, test, elab and mutants only. |
-| Verilator run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes. |
+| CI run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes (about 29 minutes for `.ci/run` on 8 cores). |
 | Verilator forms | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. Under Verilator, vl_top_mc_release_burst lets the copies held by pause leave early (24 of 408 held back) while it passes in the simulator; the cause is not found. Both are in `dv/known_issues.txt` and run only in `make test-verilator`. |
-| Copy rate | One copy per cycle was measured in a separate run (7,113 copies in 7,113 cycles), but no test in `dv/tests.txt` measures it. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
-| Single-destination multicast | No top-level test checks that a packet admitted to exactly one destination takes no copy entry and frees its cells one by one. |
+| Single-destination multicast | top_mc_single_dest checks that a request left with one destination after the bits at and above NUM_PORTS are removed takes no copy entry and frees its cells one by one. A multicast packet left with one destination by its egress thresholds is not checked, and the test has no build B form. |
 | Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. Copies may join their queues up to about 35 cycles after their last grant, which is beyond the model's 16-cycle pick slack; top_mc_random_2 once reported a network-control priority error for this reason and passed in later runs. |
 | Watchdog checker | The checker's bound on an early storm is tight only when the detection time is large against two scan periods, so a storm 20 ticks early at small settings was not caught. |
 | Counter saturation | Saturation at 0xFFFFFFFF is not tested, because it needs about 4 x 10^9 events. The pending-count widths are argued in the interface document and asserted in simulation, not proved. |
