@@ -371,11 +371,11 @@ task automatic test_mc_release_burst();
   u_apb.write(MC_CAL_LEN, NUM_PORTS);
   for (int p = 0; p < NUM_PORTS; p++) u_apb.write(MC_CAL_SLOT + 16'(p * 4), p);
 
-  // Held by pause on priority 0, then all released in one cycle. The bits
-  // go in one write, because several writes to bits of one vector in a loop
-  // did not all land under Verilator.
+  // Held by pause on priority 0, then all released in one cycle. The mask is
+  // built by shifts and goes in one write, because bit-select writes to one
+  // vector in a loop did not all land under Verilator.
   set_mac_unlimited();
-  for (int p = 0; p < fanout; p++) held[p*8] = 1'b1;
+  for (int p = 0; p < fanout; p++) held = held | ((NUM_PORTS * 8)'(1) << (p * 8));
   pause_rx <= pause_rx | held;
   wait_cycles(4);
   for (int i = 0; i < packets; i++) mc_push(rand_range(1, 256), source, 0, dest, 0);

@@ -146,7 +146,7 @@ reported, but do not fail `make test`.
 | Scheduler margin | rp_sched alone has its tightest path from the stage-1 calendar search to the stage-2 registers, which has +28.8 ps; it moved by up to 250 ps between synthesis runs of nearby RTL. |
 | Formal, coverage, place and route | Every unit now runs at the top level, but `make formal`, `make coverage` and `make pnr` do not exist yet, so CI runs lint, test, elab and mutants only. |
 | CI run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes (about 29 minutes for `.ci/run` on 8 cores). |
-| Verilator forms | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. Under Verilator, vl_top_mc_release_burst lets the copies held by pause leave early (24 of 408 held back) while it passes in the simulator; the cause is not found. Both are in `dv/known_issues.txt` and run only in `make test-verilator`. |
+| Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
 | Single-destination multicast | top_mc_single_dest checks that a request left with one destination after the bits at and above NUM_PORTS are removed takes no copy entry and frees its cells one by one. A multicast packet left with one destination by its egress thresholds is not checked, and the test has no build B form. |
 | Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. Copies may join their queues up to about 35 cycles after their last grant, which is beyond the model's 16-cycle pick slack; top_mc_random_2 once reported a network-control priority error for this reason and passed in later runs. |
