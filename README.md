@@ -145,7 +145,7 @@ reported, but do not fail `make test`.
 | Build A clock | Full build A misses 2.6 ns at the slow corner by 140.6 ps after two attempts at the scheduler and two at admission (`make synth`). The scheduler's deficit path now closes. The worst paths run inside rp_admit, from the dequeue-side ingress release (`ird_valid_reg`) through the release split to every group's `shared_used_reg`, with a 126-load select. rp_admit alone meets 2.6 ns with +148.0 ps. A further change that summed the two releases on arrival moved that path to +23.0 ps, but the full build then reported -222.6 ps on the request-stage alpha select (`pre_thr_reg`) and the watchdog's `g_queue` registers, so it was not taken. |
 | Scheduler margin | rp_sched alone has its tightest path from the stage-1 calendar search to the stage-2 registers, which has +28.8 ps; it moved by up to 250 ps between synthesis runs of nearby RTL. |
 | Formal, coverage, place and route | Every unit now runs at the top level, but `make formal`, `make coverage` and `make pnr` do not exist yet, so CI runs lint, test, elab and mutants only. |
-| CI run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes (about 29 minutes for `.ci/run` on 8 cores). |
+| CI run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes (29 to 33 minutes for `.ci/run` on 8 cores while other runs shared the machine). |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
 | Single-destination multicast | top_mc_single_dest checks that a request left with one destination after the bits at and above NUM_PORTS are removed takes no copy entry and frees its cells one by one. A multicast packet left with one destination by its egress thresholds is not checked, and the test has no build B form. |
