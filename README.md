@@ -104,6 +104,7 @@ measured it.
 | Counter exactness at one drop per cycle | exact | 100,000 drops at 0.9953 per cycle, exact count, exact again after a reset in mid-traffic | `make test` (top_counter_drops, top_b_counter_drops) |
 | Copies per cycle with a multicast packet waiting | one per cycle | 1.000 (1,200 appends in 1,200 cycles) | `make test` (top_mc_copy_rate) |
 | Calendar with adjacent slots of one port | share of the slots, no hang | 0.1253 of picks against 0.125 | `make test` (top_calendar_adjacent) |
+| Whole test list under Verilator | every test passes | 82 of 83 pass; top_random_init has no Verilator form (known issues) | `make test-verilator` |
 | Clock, full build A at the slow corner | 2.6 ns, no negative slack | worst setup slack -140.6 ps (miss, see known issues) | `make synth` |
 | Size, full build A | | 390,598 cells, 64,783 flops | `make synth` |
 
