@@ -38,6 +38,7 @@ module rp_csr #(
     cfg_copy_xon,
     cfg_cal_port,
     cfg_cal_len,
+    cfg_cal_load,
     cfg_q_quantum,
     cfg_g_quantum,
     cfg_apply,
@@ -101,6 +102,7 @@ module rp_csr #(
   output wire [COPY_CNT_W-1:0] cfg_copy_xon;
   output wire [`RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port;
   output wire [`RP_CAL_W:0] cfg_cal_len;
+  output wire cfg_cal_load;
   output wire [NUM_QUEUES*`RP_QUANTUM_W-1:0] cfg_q_quantum;
   output wire [NUM_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum;
   output wire [NUM_PORTS-1:0] cfg_apply;
@@ -470,8 +472,18 @@ module rp_csr #(
     else if (write_ok & (addr_reg == ADDR_CAL_LEN)) cal_len_reg <= write_word[`RP_CAL_W:0];
   end
 
+  // Calendar load strobe, high with the first cycle of new calendar values
+  reg cal_load_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cal_load_reg <= 1'b1;
+    else cal_load_reg <= write_ok & (hit_cal_slot | (addr_reg == ADDR_CAL_LEN));
+  end
+
+  assign cfg_cal_load = cal_load_reg;
+
   // APPLY bits are one-cycle pulses
-  assign apply_write = write_ok & (addr_reg == ADDR_APPLY);
+  assign apply_write  = write_ok & (addr_reg == ADDR_APPLY);
 
   always @(posedge clk) begin
     if (!rst_n) apply_reg <= {NUM_PORTS{1'b0}};

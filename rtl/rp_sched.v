@@ -26,6 +26,7 @@ module rp_sched #(
     output wire                                               stat_sched_eval,
     input  wire [        `RP_CAL_SLOTS*$clog2(NUM_PORTS)-1:0] cfg_cal_port,
     input  wire [                                `RP_CAL_W:0] cfg_cal_len,
+    input  wire                                               cfg_cal_load,
     input  wire [NUM_PORTS*QUEUES_PER_PORT*`RP_QUANTUM_W-1:0] cfg_q_quantum,
     input  wire [   NUM_PORTS*CLASS_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum,
     input  wire [                              NUM_PORTS-1:0] cfg_apply
@@ -89,6 +90,7 @@ module rp_sched #(
       .port_elig   (summary_reg),
       .cfg_cal_port(cfg_cal_port),
       .cfg_cal_len (cfg_cal_len),
+      .cfg_cal_load(cfg_cal_load),
       .eval        (stat_sched_eval),
       .grant       (port_grant),
       .sel_valid   (sel_valid),

@@ -12,6 +12,7 @@ module rp_sched_cal #(
     input  wire [           NUM_PORTS-1:0] port_elig,
     input  wire [`RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port,
     input  wire [             `RP_CAL_W:0] cfg_cal_len,
+    input  wire                            cfg_cal_load,
     output wire                            eval,
     output wire [           NUM_PORTS-1:0] grant,
     output wire                            sel_valid,
@@ -28,13 +29,12 @@ module rp_sched_cal #(
   // ==========================================================================
   // Calendar copy
   // ==========================================================================
-  // The slot masks and slot ports are loaded together a cycle after a
-  // calendar write, so the search starts from a clock edge and both copies
-  // always agree.
+  // The slot masks and slot ports are loaded together on the register
+  // block's load strobe, so the search starts from a clock edge and both
+  // copies always agree.
   reg     [NUM_PORTS*SLOTS-1:0] own_next;
   reg     [NUM_PORTS*SLOTS-1:0] own_reg;
   reg     [   SLOTS*PORT_W-1:0] slot_port_reg;
-  reg     [           SLOT_W:0] length_reg;
   integer                       i;
   integer                       o;
 
@@ -47,17 +47,13 @@ module rp_sched_cal #(
     end
   end
 
-  wire copy_en = (cfg_cal_port != slot_port_reg) | (cfg_cal_len != length_reg);
-
   always @(posedge clk) begin
     if (!rst_n) begin
       own_reg       <= {(NUM_PORTS * SLOTS) {1'b0}};
       slot_port_reg <= {(SLOTS * PORT_W) {1'b0}};
-      length_reg    <= {(SLOT_W + 1) {1'b0}};
-    end else if (copy_en) begin
+    end else if (cfg_cal_load) begin
       own_reg       <= own_next;
       slot_port_reg <= cfg_cal_port;
-      length_reg    <= cfg_cal_len;
     end
   end
 

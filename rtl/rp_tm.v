@@ -84,6 +84,7 @@ module rp_tm #(
   wire [                COPY_CNT_W-1:0] cfg_copy_xon;
   wire [      `RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port;
   wire [                   `RP_CAL_W:0] cfg_cal_len;
+  wire                                  cfg_cal_load;
   wire [  NUM_QUEUES*`RP_QUANTUM_W-1:0] cfg_q_quantum;
   wire [  NUM_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum;
   wire [                 NUM_PORTS-1:0] cfg_apply;
@@ -632,6 +633,7 @@ module rp_tm #(
       .stat_sched_eval(stat_sched_eval_int),
       .cfg_cal_port   (cfg_cal_port),
       .cfg_cal_len    (cfg_cal_len),
+      .cfg_cal_load   (cfg_cal_load),
       .cfg_q_quantum  (cfg_q_quantum),
       .cfg_g_quantum  (cfg_g_quantum),
       .cfg_apply      (cfg_apply)
@@ -705,6 +707,7 @@ module rp_tm #(
       .cfg_copy_xon       (cfg_copy_xon),
       .cfg_cal_port       (cfg_cal_port),
       .cfg_cal_len        (cfg_cal_len),
+      .cfg_cal_load       (cfg_cal_load),
       .cfg_q_quantum      (cfg_q_quantum),
       .cfg_g_quantum      (cfg_g_quantum),
       .cfg_apply          (cfg_apply),

@@ -86,6 +86,7 @@ module tb_csr #(
   logic [                COPY_CNT_W-1:0] cfg_copy_xon;
   logic [      `RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port;
   logic [                   `RP_CAL_W:0] cfg_cal_len;
+  logic                                  cfg_cal_load;
   logic [  NUM_QUEUES*`RP_QUANTUM_W-1:0] cfg_q_quantum;
   logic [  NUM_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum;
   logic [                 NUM_PORTS-1:0] cfg_apply;
@@ -152,6 +153,7 @@ module tb_csr #(
       .cfg_copy_xon       (cfg_copy_xon),
       .cfg_cal_port       (cfg_cal_port),
       .cfg_cal_len        (cfg_cal_len),
+      .cfg_cal_load       (cfg_cal_load),
       .cfg_q_quantum      (cfg_q_quantum),
       .cfg_g_quantum      (cfg_g_quantum),
       .cfg_apply          (cfg_apply),
