@@ -39,7 +39,8 @@ MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth check-tools clean
+.PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth synth-units \
+        check-tools clean
 
 # ============================================================================
 # Lint
@@ -108,11 +109,28 @@ elab:
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/synth
-	@$(call check,synth build_a,$(BUILD_DIR)/synth/synth.log,\
-	  $(call synth_command,$(TOP),rtl/build_a.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth,$(SLOW_LIBS) $(MACRO_LIBS))); \
-	test -f $(BUILD_DIR)/synth/summary.txt && cat $(BUILD_DIR)/synth/summary.txt; \
-	exit $${status:-0}
+	@status=0; \
+	for build in build_a build_b; do \
+	  mkdir -p $(BUILD_DIR)/synth/$$build; \
+	  $(call check,synth $$build,$(BUILD_DIR)/synth/$$build/synth.log,\
+	    $(call synth_command,$(TOP),rtl/$$build.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$build,$(SLOW_LIBS) $(MACRO_LIBS))); \
+	  test -f $(BUILD_DIR)/synth/$$build/summary.txt && cat $(BUILD_DIR)/synth/$$build/summary.txt; \
+	done; \
+	exit $$status
+
+# Each unit alone with build A parameters (UNITS, or every unit)
+SYNTH_UNITS     = rp_admit rp_bufmgr rp_qmgr rp_deq rp_sched rp_pfcwd rp_csr rp_mcast
+
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
+	@status=0; \
+	for unit in $(or $(UNITS),$(SYNTH_UNITS)); do \
+	  mkdir -p $(BUILD_DIR)/synth/$$unit; \
+	  $(call check,synth $$unit,$(BUILD_DIR)/synth/$$unit/synth.log,\
+	    $(call synth_command,$$unit,rtl/build_a.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$unit,$(SLOW_LIBS) $(MACRO_LIBS))); \
+	  test -f $(BUILD_DIR)/synth/$$unit/summary.txt && cat $(BUILD_DIR)/synth/$$unit/summary.txt; \
+	done; \
+	exit $$status
 
 # ============================================================================
 # Housekeeping
