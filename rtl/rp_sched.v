@@ -60,19 +60,11 @@ module rp_sched #(
   // ==========================================================================
   // Eligibility summary
   // ==========================================================================
-  // Registered so that the calendar search starts from a clock edge. A port
-  // picked in the previous cycle does not show that pick in port status yet,
-  // so it needs both contexts free to count as ready.
+  // A port picked in the previous cycle does not show that pick in port
+  // status yet, so it needs both contexts free to count as ready. The
+  // calendar registers the summary before its search.
   wire [NUM_PORTS-1:0] port_context = (port_picked & port_ctx_two) | (~port_picked & port_ctx_one);
   wire [NUM_PORTS-1:0] summary_next = port_context & port_credit & port_work;
-  reg  [NUM_PORTS-1:0] summary_reg;
-
-  wire                 summary_en = summary_next != summary_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) summary_reg <= {NUM_PORTS{1'b0}};
-    else if (summary_en) summary_reg <= summary_next;
-  end
 
   // ==========================================================================
   // Stage 1: calendar
@@ -87,7 +79,7 @@ module rp_sched #(
   ) u_cal (
       .clk         (clk),
       .rst_n       (rst_n),
-      .port_elig   (summary_reg),
+      .elig_next   (summary_next),
       .cfg_cal_port(cfg_cal_port),
       .cfg_cal_len (cfg_cal_len),
       .cfg_cal_load(cfg_cal_load),

@@ -9,7 +9,7 @@ module rp_sched_cal #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
-    input  wire [           NUM_PORTS-1:0] port_elig,
+    input  wire [           NUM_PORTS-1:0] elig_next,
     input  wire [`RP_CAL_SLOTS*PORT_W-1:0] cfg_cal_port,
     input  wire [             `RP_CAL_W:0] cfg_cal_len,
     input  wire                            cfg_cal_load,
@@ -27,14 +27,14 @@ module rp_sched_cal #(
   localparam [CLAIM_W-1:0] CLAIM_MAX = {CLAIM_W{1'b1}};
 
   // ==========================================================================
-  // Calendar copy
+  // Calendar copies
   // ==========================================================================
-  // The slot masks and slot ports are loaded together on the register
-  // block's load strobe, so the search starts from a clock edge and both
-  // copies always agree.
+  // The slot masks load on the register block's strobe and feed the candidate
+  // stage. The search reads slot ports and slot presence loaded one cycle
+  // later, so that it always works on the calendar its candidates came from.
   reg     [NUM_PORTS*SLOTS-1:0] own_next;
   reg     [NUM_PORTS*SLOTS-1:0] own_reg;
-  reg     [   SLOTS*PORT_W-1:0] slot_port_reg;
+  reg                           load_late_reg;
   integer                       i;
   integer                       o;
 
@@ -48,12 +48,42 @@ module rp_sched_cal #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) own_reg <= {(NUM_PORTS * SLOTS) {1'b0}};
+    else if (cfg_cal_load) own_reg <= own_next;
+  end
+
+  wire load_late_en = cfg_cal_load | load_late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) load_late_reg <= 1'b0;
+    else if (load_late_en) load_late_reg <= cfg_cal_load;
+  end
+
+  // Slot ports and port presence of the loaded masks
+  reg [SLOTS*PORT_W-1:0] own_port;
+  reg [   NUM_PORTS-1:0] own_any;
+
+  always @* begin
+    own_port = {(SLOTS * PORT_W) {1'b0}};
+    for (o = 0; o < NUM_PORTS; o = o + 1) begin
+      own_any[o] = |own_reg[o*SLOTS+:SLOTS];
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        own_port[i*PORT_W+:PORT_W] = own_port[i*PORT_W+:PORT_W] |
+                                     (o[PORT_W-1:0] & {PORT_W{own_reg[o*SLOTS+i]}});
+      end
+    end
+  end
+
+  reg [SLOTS*PORT_W-1:0] slot_port_reg;
+  reg [   NUM_PORTS-1:0] has_slot_reg;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      own_reg       <= {(NUM_PORTS * SLOTS) {1'b0}};
       slot_port_reg <= {(SLOTS * PORT_W) {1'b0}};
-    end else if (cfg_cal_load) begin
-      own_reg       <= own_next;
-      slot_port_reg <= cfg_cal_port;
+      has_slot_reg  <= {NUM_PORTS{1'b0}};
+    end else if (load_late_reg) begin
+      slot_port_reg <= own_port;
+      has_slot_reg  <= own_any;
     end
   end
 
@@ -67,67 +97,184 @@ module rp_sched_cal #(
   reg     [NUM_PORTS-1:0] window3_reg;
 
   wire    [NUM_PORTS-1:0] port_busy = window1_reg | window2_reg | window3_reg;
-  wire    [NUM_PORTS-1:0] port_cand = port_elig & ~port_busy;
 
   // ==========================================================================
-  // Candidate slots
+  // Candidate stage
   // ==========================================================================
-  reg     [    SLOTS-1:0] slot_cand;
+  // Candidates are registered a cycle ahead of the search, leaving out the
+  // ports that will still be in their window then. Only the port evaluated in
+  // this cycle is unknown here, and the search removes it itself.
+  reg     [NUM_PORTS-1:0] elig_reg;
+  reg     [NUM_PORTS-1:0] pre_cand_reg;
+  reg     [    SLOTS-1:0] slot_pre_reg;
+
+  wire    [NUM_PORTS-1:0] pre_cand_next = elig_next & ~window1_reg & ~window2_reg;
+  wire                    elig_en = elig_next != elig_reg;
+  wire                    pre_cand_en = pre_cand_next != pre_cand_reg;
+
+  // The slot candidates change only with the port candidates or the masks.
+  wire                    slot_pre_en = pre_cand_en | load_late_reg;
+  reg     [    SLOTS-1:0] slot_pre_next;
   integer                 c;
 
   always @* begin
-    slot_cand = {SLOTS{1'b0}};
+    slot_pre_next = {SLOTS{1'b0}};
     for (c = 0; c < NUM_PORTS; c = c + 1) begin
-      slot_cand = slot_cand | (own_reg[c*SLOTS+:SLOTS] & {SLOTS{port_cand[c]}});
+      slot_pre_next = slot_pre_next | (own_reg[c*SLOTS+:SLOTS] & {SLOTS{pre_cand_next[c]}});
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) elig_reg <= {NUM_PORTS{1'b0}};
+    else if (elig_en) elig_reg <= elig_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) pre_cand_reg <= {NUM_PORTS{1'b0}};
+    else if (pre_cand_en) pre_cand_reg <= pre_cand_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_pre_reg <= {SLOTS{1'b0}};
+    else if (slot_pre_en) slot_pre_reg <= slot_pre_next;
+  end
+
+  wire    [NUM_PORTS-1:0] port_cand = pre_cand_reg & ~window1_reg;
 
   // ==========================================================================
   // Search after the pointer
   // ==========================================================================
-  // The pointer is held as the mask of slots after the last one taken, so the
-  // next mask is the prefix OR of the search, with no encoder in the loop.
-  // The prefix is built per group of 8 slots and then across groups.
-  reg  [SLOTS-1:0] after_reg;
+  // The pointer is held as the mask of slots after the last one taken. Each
+  // group of 8 slots finds its own first slot and port, and the groups are
+  // then searched as 8 bits.
+  reg                     sel_valid_reg;
+  reg     [   PORT_W-1:0] sel_port_reg;
+  reg     [    SLOTS-1:0] after_reg;
 
-  wire [SLOTS-1:0] upper = slot_cand & after_reg;
-  wire [SLOTS-1:0] upper_below;
-  wire [SLOTS-1:0] cand_below;
-
-  rp_sched_cal_prefix #(
-      .GROUP (GROUP),
-      .GROUPS(GROUPS)
-  ) u_upper_prefix (
-      .bits (upper),
-      .below(upper_below)
-  );
-
-  rp_sched_cal_prefix #(
-      .GROUP (GROUP),
-      .GROUPS(GROUPS)
-  ) u_cand_prefix (
-      .bits (slot_cand),
-      .below(cand_below)
-  );
-
-  wire                    cal_found = |slot_cand;
-  wire                    wrap = ~|upper;
-  wire    [    SLOTS-1:0] slot_grant = wrap ? (slot_cand & ~cand_below) : (upper & ~upper_below);
-  wire    [    SLOTS-1:0] after_next = wrap ? cand_below : upper_below;
-
-  // Port of the slot taken, one-hot and encoded
-  reg     [NUM_PORTS-1:0] cal_onehot;
-  reg     [   PORT_W-1:0] cal_port;
-  integer                 k;
-  integer                 s;
+  // Slots of the port evaluated in the previous cycle are registered as a
+  // mask, so the search starts from flops alone. own_reg always holds the
+  // calendar of the next cycle's search.
+  reg     [    SLOTS-1:0] slot_recent_reg;
+  reg     [    SLOTS-1:0] slot_recent_next;
+  wire    [NUM_PORTS-1:0] port_grant;
+  wire    [   PORT_W-1:0] port_next;
+  integer                 r;
 
   always @* begin
-    for (k = 0; k < NUM_PORTS; k = k + 1) cal_onehot[k] = |(slot_grant & own_reg[k*SLOTS+:SLOTS]);
-    cal_port = {PORT_W{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      cal_port = cal_port | (slot_port_reg[s*PORT_W+:PORT_W] & {PORT_W{slot_grant[s]}});
+    slot_recent_next = {SLOTS{1'b0}};
+    for (r = 0; r < NUM_PORTS; r = r + 1) begin
+      slot_recent_next = slot_recent_next | (own_reg[r*SLOTS+:SLOTS] & {SLOTS{port_grant[r]}});
     end
   end
+
+  wire slot_recent_en = eval | sel_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_recent_reg <= {SLOTS{1'b0}};
+    else if (slot_recent_en) slot_recent_reg <= slot_recent_next;
+  end
+
+  wire [   SLOTS-1:0] slot_cand = slot_pre_reg & ~slot_recent_reg;
+
+  // Search within each group, from slot 0 and from the pointer
+  wire [  GROUPS-1:0] cand_any;
+  wire [  GROUPS-1:0] upper_any;
+  wire [   SLOTS-1:0] cand_first;
+  wire [   SLOTS-1:0] upper_first;
+  wire [   SLOTS-1:0] cand_after;
+  wire [   SLOTS-1:0] upper_after;
+  wire [GROUPS*PORT_W-1:0] cand_port;
+  wire [GROUPS*PORT_W-1:0] upper_port;
+  wire [GROUPS*NUM_PORTS-1:0] cand_hot_port;
+  wire [GROUPS*NUM_PORTS-1:0] upper_hot_port;
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      wire    [       GROUP-1:0] cand = slot_cand[g*GROUP+:GROUP];
+      wire    [       GROUP-1:0] upper = cand & after_reg[g*GROUP+:GROUP];
+      wire    [       GROUP-1:0] cand_below = group_below(cand);
+      wire    [       GROUP-1:0] upper_below = group_below(upper);
+      wire    [       GROUP-1:0] cand_hot = cand & ~cand_below;
+      wire    [       GROUP-1:0] upper_hot = upper & ~upper_below;
+      wire    [GROUP*PORT_W-1:0] ports = slot_port_reg[g*GROUP*PORT_W+:GROUP*PORT_W];
+      reg     [      PORT_W-1:0] cand_enc;
+      reg     [      PORT_W-1:0] upper_enc;
+      reg     [   NUM_PORTS-1:0] cand_dec;
+      reg     [   NUM_PORTS-1:0] upper_dec;
+      integer                    n;
+
+      always @* begin
+        cand_enc  = {PORT_W{1'b0}};
+        upper_enc = {PORT_W{1'b0}};
+        for (n = 0; n < GROUP; n = n + 1) begin
+          cand_enc  = cand_enc | (ports[n*PORT_W+:PORT_W] & {PORT_W{cand_hot[n]}});
+          upper_enc = upper_enc | (ports[n*PORT_W+:PORT_W] & {PORT_W{upper_hot[n]}});
+        end
+        for (n = 0; n < NUM_PORTS; n = n + 1) begin
+          cand_dec[n]  = cand_enc == n[PORT_W-1:0];
+          upper_dec[n] = upper_enc == n[PORT_W-1:0];
+        end
+      end
+
+      assign cand_any[g]                            = |cand;
+      assign upper_any[g]                           = |upper;
+      assign cand_first[g*GROUP+:GROUP]             = cand_hot;
+      assign upper_first[g*GROUP+:GROUP]            = upper_hot;
+      assign cand_after[g*GROUP+:GROUP]             = cand_below;
+      assign upper_after[g*GROUP+:GROUP]            = upper_below;
+      assign cand_port[g*PORT_W+:PORT_W]            = cand_enc;
+      assign upper_port[g*PORT_W+:PORT_W]           = upper_enc;
+      assign cand_hot_port[g*NUM_PORTS+:NUM_PORTS]  = cand_dec;
+      assign upper_hot_port[g*NUM_PORTS+:NUM_PORTS] = upper_dec;
+    end
+  endgenerate
+
+  // Across the groups, both searches run and the wrap picks one at the end.
+  wire                    wrap = ~|upper_any;
+  wire    [   GROUPS-1:0] cand_skip = group_below(cand_any);
+  wire    [   GROUPS-1:0] upper_skip = group_below(upper_any);
+  wire    [   GROUPS-1:0] cand_take = cand_any & ~cand_skip;
+  wire    [   GROUPS-1:0] upper_take = upper_any & ~upper_skip;
+
+  reg     [    SLOTS-1:0] cand_grant;
+  reg     [    SLOTS-1:0] upper_grant;
+  reg     [    SLOTS-1:0] cand_after_next;
+  reg     [    SLOTS-1:0] upper_after_next;
+  reg     [   PORT_W-1:0] cand_cal_port;
+  reg     [   PORT_W-1:0] upper_cal_port;
+  reg     [NUM_PORTS-1:0] cand_onehot;
+  reg     [NUM_PORTS-1:0] upper_onehot;
+  integer                 k;
+
+  always @* begin
+    cand_cal_port  = {PORT_W{1'b0}};
+    upper_cal_port = {PORT_W{1'b0}};
+    cand_onehot    = {NUM_PORTS{1'b0}};
+    upper_onehot   = {NUM_PORTS{1'b0}};
+    for (k = 0; k < GROUPS; k = k + 1) begin
+      cand_grant[k*GROUP+:GROUP] = {GROUP{cand_take[k]}} & cand_first[k*GROUP+:GROUP];
+      upper_grant[k*GROUP+:GROUP] = {GROUP{upper_take[k]}} & upper_first[k*GROUP+:GROUP];
+      cand_after_next[k*GROUP+:GROUP] = {GROUP{cand_skip[k]}} |
+                                        ({GROUP{cand_take[k]}} & cand_after[k*GROUP+:GROUP]);
+      upper_after_next[k*GROUP+:GROUP] = {GROUP{upper_skip[k]}} |
+                                         ({GROUP{upper_take[k]}} & upper_after[k*GROUP+:GROUP]);
+      cand_cal_port = cand_cal_port | ({PORT_W{cand_take[k]}} & cand_port[k*PORT_W+:PORT_W]);
+      upper_cal_port = upper_cal_port | ({PORT_W{upper_take[k]}} & upper_port[k*PORT_W+:PORT_W]);
+      cand_onehot = cand_onehot |
+                    ({NUM_PORTS{cand_take[k]}} & cand_hot_port[k*NUM_PORTS+:NUM_PORTS]);
+      upper_onehot = upper_onehot |
+                     ({NUM_PORTS{upper_take[k]}} & upper_hot_port[k*NUM_PORTS+:NUM_PORTS]);
+    end
+  end
+
+  wire [            SLOTS-1:0] slot_grant = wrap ? cand_grant : upper_grant;
+  wire [            SLOTS-1:0] after_next = wrap ? cand_after_next : upper_after_next;
+  wire [           PORT_W-1:0] cal_port = wrap ? cand_cal_port : upper_cal_port;
+
+  // Whether the search finds a slot follows from the ports alone.
+  wire                         cal_found = |(port_cand & has_slot_reg);
+  wire [        NUM_PORTS-1:0] cal_onehot = wrap ? cand_onehot : upper_onehot;
 
   // ==========================================================================
   // Claims
@@ -177,7 +324,7 @@ module rp_sched_cal #(
   reg  [    SLOTS-1:0] passed_reg;
   reg  [NUM_PORTS-1:0] blocked_reg;
 
-  wire [NUM_PORTS-1:0] blocked = port_elig & port_busy;
+  wire [NUM_PORTS-1:0] blocked = elig_reg & port_busy;
   wire                 pass_take = cal_take & (|blocked);
   wire                 pass_valid_en = pass_take | pass_valid_reg;
 
@@ -221,7 +368,7 @@ module rp_sched_cal #(
       wire adding = pass_valid_reg & blocked_reg[p];
       wire [CLAIM_W-1:0] added = adding ? tally[CLAIM_W-1:0] : {CLAIM_W{1'b0}};
       wire [CLAIM_W:0] total = {1'b0, claim_reg} + {1'b0, added} - {{CLAIM_W{1'b0}}, claim_take[p]};
-      wire lapse = ~port_elig[p] & ~port_busy[p];
+      wire lapse = ~elig_reg[p] & ~port_busy[p];
       wire [CLAIM_W-1:0] claim_next = lapse ? {CLAIM_W{1'b0}} : saturate(total);
       wire claim_en = claim_next != claim_reg;
 
@@ -241,6 +388,19 @@ module rp_sched_cal #(
     end
   endfunction
 
+  // OR of the lower bits of an 8-bit group
+  function automatic [GROUP-1:0] group_below;
+    input [GROUP-1:0] bits;
+    integer b;
+    integer l;
+    begin
+      for (b = 0; b < GROUP; b = b + 1) begin
+        group_below[b] = 1'b0;
+        for (l = 0; l < b; l = l + 1) group_below[b] = group_below[b] | bits[l];
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -250,8 +410,10 @@ module rp_sched_cal #(
     else if (cal_take) after_reg <= after_next;
   end
 
-  wire [NUM_PORTS-1:0] port_grant = claim_any ? claim_take : cal_onehot;
-  wire                 window_en = eval | (|port_busy);
+  assign port_grant = claim_any ? claim_take : cal_onehot;
+
+  assign port_next  = claim_any ? claim_port : cal_port;
+  wire window_en = eval | (|port_busy);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,10 +427,7 @@ module rp_sched_cal #(
     end
   end
 
-  reg               sel_valid_reg;
-  reg  [PORT_W-1:0] sel_port_reg;
-
-  wire              sel_valid_en = eval | sel_valid_reg;
+  wire sel_valid_en = eval | sel_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) sel_valid_reg <= 1'b0;
@@ -276,7 +435,7 @@ module rp_sched_cal #(
   end
 
   always @(posedge clk) begin
-    if (eval) sel_port_reg <= claim_any ? claim_port : cal_port;
+    if (eval) sel_port_reg <= port_next;
   end
 
   assign grant     = port_grant;

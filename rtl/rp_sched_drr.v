@@ -117,28 +117,14 @@ module rp_sched_drr #(
     end
   endgenerate
 
-  // Shadow apply state of the granted port as the next cycle will see it. The
-  // wrap term of an apply is left out, because the granted port has no step
-  // in stage 3 and that term is on a long path from the pick check.
-  reg [NUM_PORTS-1:0] apply_pending_reg;
-  wire [NUM_PORTS-1:0] port_backlog;
-  wire [NUM_PORTS-1:0] apply_pending_seen = cfg_apply | (apply_pending_reg & port_backlog);
+  // Shadow apply state of each port as the next cycle will see it. The wrap
+  // term of an apply is left out, because the granted port has no step in
+  // stage 3 and that term is on a long path from the pick check.
+  reg  [ NUM_PORTS-1:0] apply_pending_reg;
+  wire [ NUM_PORTS-1:0] port_backlog;
+  wire [ NUM_PORTS-1:0] apply_pending_seen = cfg_apply | (apply_pending_reg & port_backlog);
 
-  // Granted port's step
-  reg [GRP_W-1:0] grant_group;
-  reg [SLOT_W-1:0] grant_slot;
-  integer r;
-
-  always @* begin
-    grant_group = {GRP_W{1'b0}};
-    grant_slot  = {SLOT_W{1'b0}};
-    for (r = 0; r < NUM_PORTS; r = r + 1) begin
-      grant_group = grant_group | (all_group[r*GRP_W+:GRP_W] & {GRP_W{grant[r]}});
-      grant_slot  = grant_slot | (all_slot[r*SLOT_W+:SLOT_W] & {SLOT_W{grant[r]}});
-    end
-  end
-
-  // Granted port's step queue and group, one-hot over all queues and groups
+  // Granted step's queue and group, one-hot over all queues and groups
   wire [NUM_QUEUES-1:0] grant_q_hot;
   wire [NUM_GROUPS-1:0] grant_g_hot;
 
@@ -169,49 +155,96 @@ module rp_sched_drr #(
   // ==========================================================================
   // Stage 2 registers
   // ==========================================================================
-  reg                  s2_nc_reg;
-  reg                  s2_pick_reg;
-  reg                  s2_g_fill_reg;
-  reg                  s2_q_fill_reg;
-  reg                  s2_g_move_reg;
-  reg                  s2_q_move_reg;
-  reg                  s2_wrap_reg;
-  reg                  s2_shadow_reg;
-  reg [NUM_QUEUES-1:0] s2_q_hot_reg;
-  reg [NUM_GROUPS-1:0] s2_g_hot_reg;
-  reg [     GRP_W-1:0] s2_group_reg;
-  reg [    SLOT_W-1:0] s2_slot_reg;
+  // The flags and pointers of every port's step are registered beside the
+  // one-hot selects, and stage 2 picks out the granted port's. The calendar
+  // search then ends at the one-hot select registers.
+  reg [       NUM_PORTS-1:0] s2_grant_reg;
+  reg [      NUM_QUEUES-1:0] s2_q_hot_reg;
+  reg [      NUM_GROUPS-1:0] s2_g_hot_reg;
+  reg [       NUM_PORTS-1:0] s2_all_nc_reg;
+  reg [       NUM_PORTS-1:0] s2_all_pick_reg;
+  reg [       NUM_PORTS-1:0] s2_all_g_fill_reg;
+  reg [       NUM_PORTS-1:0] s2_all_q_fill_reg;
+  reg [       NUM_PORTS-1:0] s2_all_g_move_reg;
+  reg [       NUM_PORTS-1:0] s2_all_q_move_reg;
+  reg [       NUM_PORTS-1:0] s2_all_wrap_reg;
+  reg [       NUM_PORTS-1:0] s2_all_shadow_reg;
+  reg [ NUM_PORTS*GRP_W-1:0] s2_all_group_reg;
+  reg [NUM_PORTS*SLOT_W-1:0] s2_all_slot_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_nc_reg     <= 1'b0;
-      s2_pick_reg   <= 1'b0;
-      s2_g_fill_reg <= 1'b0;
-      s2_q_fill_reg <= 1'b0;
-      s2_g_move_reg <= 1'b0;
-      s2_q_move_reg <= 1'b0;
-      s2_wrap_reg   <= 1'b0;
-      s2_shadow_reg <= 1'b0;
-    end else if (eval) begin
-      s2_nc_reg     <= |(grant & all_nc);
-      s2_pick_reg   <= |(grant & all_pick);
-      s2_g_fill_reg <= |(grant & all_g_fill);
-      s2_q_fill_reg <= |(grant & all_q_fill);
-      s2_g_move_reg <= |(grant & all_g_move);
-      s2_q_move_reg <= |(grant & all_q_move);
-      s2_wrap_reg   <= |(grant & all_wrap);
-      s2_shadow_reg <= |(grant & all_wrap & apply_pending_seen);
-    end
+    if (!rst_n) s2_grant_reg <= {NUM_PORTS{1'b0}};
+    else if (eval) s2_grant_reg <= grant;
   end
 
   always @(posedge clk) begin
     if (eval) begin
-      s2_q_hot_reg <= grant_q_hot;
-      s2_g_hot_reg <= grant_g_hot;
-      s2_group_reg <= grant_group;
-      s2_slot_reg  <= grant_slot;
+      s2_q_hot_reg      <= grant_q_hot;
+      s2_g_hot_reg      <= grant_g_hot;
+      s2_all_nc_reg     <= all_nc;
+      s2_all_pick_reg   <= all_pick;
+      s2_all_g_fill_reg <= all_g_fill;
+      s2_all_q_fill_reg <= all_q_fill;
+      s2_all_g_move_reg <= all_g_move;
+      s2_all_q_move_reg <= all_q_move;
+      s2_all_wrap_reg   <= all_wrap;
+      s2_all_shadow_reg <= all_wrap & apply_pending_seen;
+      s2_all_group_reg  <= all_group;
+      s2_all_slot_reg   <= all_slot;
     end
   end
+
+  // ==========================================================================
+  // Stage 2: granted step
+  // ==========================================================================
+  wire s2_nc = |(s2_grant_reg & s2_all_nc_reg);
+  wire s2_pick = |(s2_grant_reg & s2_all_pick_reg);
+  wire s2_g_fill = |(s2_grant_reg & s2_all_g_fill_reg);
+  wire s2_q_fill = |(s2_grant_reg & s2_all_q_fill_reg);
+  wire s2_g_move = |(s2_grant_reg & s2_all_g_move_reg);
+  wire s2_q_move = |(s2_grant_reg & s2_all_q_move_reg);
+  wire s2_wrap = |(s2_grant_reg & s2_all_wrap_reg);
+
+  reg [GRP_W-1:0] s2_group;
+  reg [SLOT_W-1:0] s2_slot;
+  integer r;
+
+  always @* begin
+    s2_group = {GRP_W{1'b0}};
+    s2_slot  = {SLOT_W{1'b0}};
+    for (r = 0; r < NUM_PORTS; r = r + 1) begin
+      s2_group = s2_group | (s2_all_group_reg[r*GRP_W+:GRP_W] & {GRP_W{s2_grant_reg[r]}});
+      s2_slot  = s2_slot | (s2_all_slot_reg[r*SLOT_W+:SLOT_W] & {SLOT_W{s2_grant_reg[r]}});
+    end
+  end
+
+  // A step that wraps the group pointer opens a new round, so its fill
+  // already takes the shadow quantum that its commit will copy. The fill and
+  // shadow flags are folded into the quantum selects port by port, which keeps
+  // a select across all ports out of the adder inputs.
+  wire [NUM_QUEUES-1:0] s2_q_active;
+  wire [NUM_QUEUES-1:0] s2_q_shadow;
+  wire [NUM_GROUPS-1:0] s2_g_active;
+  wire [NUM_GROUPS-1:0] s2_g_shadow;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_fill_select
+      wire [QUEUES_PER_PORT-1:0] queue_hot = s2_q_hot_reg[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
+      wire [   CLASS_GROUPS-1:0] group_hot = s2_g_hot_reg[p*CLASS_GROUPS+:CLASS_GROUPS];
+      wire                       shadow = s2_all_shadow_reg[p];
+      wire                       q_fill = s2_all_q_fill_reg[p];
+      wire                       g_fill = s2_all_g_fill_reg[p];
+      wire [QUEUES_PER_PORT-1:0] q_active = {QUEUES_PER_PORT{q_fill & ~shadow}};
+      wire [QUEUES_PER_PORT-1:0] q_shadow = {QUEUES_PER_PORT{q_fill & shadow}};
+      wire [   CLASS_GROUPS-1:0] g_active = {CLASS_GROUPS{g_fill & ~shadow}};
+      wire [   CLASS_GROUPS-1:0] g_shadow = {CLASS_GROUPS{g_fill & shadow}};
+
+      assign s2_q_active[p*QUEUES_PER_PORT+:QUEUES_PER_PORT] = queue_hot & q_active;
+      assign s2_q_shadow[p*QUEUES_PER_PORT+:QUEUES_PER_PORT] = queue_hot & q_shadow;
+      assign s2_g_active[p*CLASS_GROUPS+:CLASS_GROUPS] = group_hot & g_active;
+      assign s2_g_shadow[p*CLASS_GROUPS+:CLASS_GROUPS] = group_hot & g_shadow;
+    end
+  endgenerate
 
   // ==========================================================================
   // Stage 2: operands
@@ -221,59 +254,50 @@ module rp_sched_drr #(
 
   generate
     if (CLASS_GROUPS > 1 && QUEUES_PER_GRP > 1) begin : g_local_both
-      assign step_local = {s2_group_reg[GRP_W-1:0], s2_slot_reg[SLOT_W-1:0]};
+      assign step_local = {s2_group[GRP_W-1:0], s2_slot[SLOT_W-1:0]};
     end else if (CLASS_GROUPS > 1) begin : g_local_group
-      assign step_local = s2_group_reg[QID_W-1:0];
+      assign step_local = s2_group[QID_W-1:0];
     end else begin : g_local_slot
-      assign step_local = s2_slot_reg[QID_W-1:0];
+      assign step_local = s2_slot[QID_W-1:0];
     end
   endgenerate
 
-  wire    [QID_W-1:0] local_queue = s2_nc_reg ? NC_QUEUE[QID_W-1:0] : step_local;
+  wire    [QID_W-1:0] local_queue = s2_nc ? NC_QUEUE[QID_W-1:0] : step_local;
 
-  // Operands, selected by the one-hot queue and group of the step
+  // Operands and quanta to add, selected by the one-hot queue and group
   reg     [DEF_W-1:0] sel_q_deficit;
   reg     [DEF_W-1:0] sel_g_deficit;
-  reg     [QNT_W-1:0] sel_q_active;
-  reg     [QNT_W-1:0] sel_q_shadow;
-  reg     [QNT_W-1:0] sel_g_active;
-  reg     [QNT_W-1:0] sel_g_shadow;
+  reg     [QNT_W-1:0] q_add;
+  reg     [QNT_W-1:0] g_add;
   reg     [LEN_W-1:0] sel_len;
   integer             o;
 
   always @* begin
     sel_q_deficit = {DEF_W{1'b0}};
-    sel_q_active  = {QNT_W{1'b0}};
-    sel_q_shadow  = {QNT_W{1'b0}};
+    q_add         = {QNT_W{1'b0}};
     sel_len       = {LEN_W{1'b0}};
     for (o = 0; o < NUM_QUEUES; o = o + 1) begin
       sel_q_deficit = sel_q_deficit | (q_deficit[o*DEF_W+:DEF_W] & {DEF_W{s2_q_hot_reg[o]}});
-      sel_q_active  = sel_q_active | (q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_hot_reg[o]}});
-      sel_q_shadow  = sel_q_shadow | (cfg_q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_hot_reg[o]}});
-      sel_len       = sel_len | (q_head_len[o*LEN_W+:LEN_W] & {LEN_W{s2_q_hot_reg[o]}});
+      q_add         = q_add | (q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_active[o]}}) |
+                      (cfg_q_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_q_shadow[o]}});
+      sel_len = sel_len | (q_head_len[o*LEN_W+:LEN_W] & {LEN_W{s2_q_hot_reg[o]}});
     end
   end
 
   always @* begin
     sel_g_deficit = {DEF_W{1'b0}};
-    sel_g_active  = {QNT_W{1'b0}};
-    sel_g_shadow  = {QNT_W{1'b0}};
+    g_add         = {QNT_W{1'b0}};
     for (o = 0; o < NUM_GROUPS; o = o + 1) begin
       sel_g_deficit = sel_g_deficit | (g_deficit[o*DEF_W+:DEF_W] & {DEF_W{s2_g_hot_reg[o]}});
-      sel_g_active  = sel_g_active | (g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_hot_reg[o]}});
-      sel_g_shadow  = sel_g_shadow | (cfg_g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_hot_reg[o]}});
+      g_add         = g_add | (g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_active[o]}}) |
+                      (cfg_g_quantum[o*QNT_W+:QNT_W] & {QNT_W{s2_g_shadow[o]}});
     end
   end
-
-  // A step that wraps the group pointer opens a new round, so it already
-  // uses the shadow quanta that its commit will copy.
-  wire [QNT_W-1:0] sel_q_quantum = s2_shadow_reg ? sel_q_shadow : sel_q_active;
-  wire [QNT_W-1:0] sel_g_quantum = s2_shadow_reg ? sel_g_shadow : sel_g_active;
 
   // Queue and group numbers
   wire [GQ_W-1:0] sel_port_wide = {{(GQ_W - PORT_W) {1'b0}}, sel_port};
   wire [GQ_W-1:0] sel_queue = sel_port_wide * QPP_G + {{(GQ_W - QID_W) {1'b0}}, local_queue};
-  wire [GQ_W-1:0] sel_group = sel_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s2_group_reg};
+  wire [GQ_W-1:0] sel_group = sel_port_wide * CG_G + {{(GQ_W - GRP_W) {1'b0}}, s2_group};
 
   // ==========================================================================
   // Stage 2: fills
@@ -281,15 +305,13 @@ module rp_sched_drr #(
   // The deficits of a port are written in stage 3 and read here, but the
   // calendar never evaluates a port twice within 4 cycles, so the same port
   // is never in both stages and the values read need no bypass.
-  wire [QNT_W-1:0] q_add = s2_q_fill_reg ? sel_q_quantum : {QNT_W{1'b0}};
-  wire [QNT_W-1:0] g_add = s2_g_fill_reg ? sel_g_quantum : {QNT_W{1'b0}};
   wire [DEF_W-1:0] q_fill_sum = sel_q_deficit + {{(DEF_W - QNT_W) {1'b0}}, q_add};
   wire [DEF_W-1:0] g_fill_sum = sel_g_deficit + {{(DEF_W - QNT_W) {1'b0}}, g_add};
 
   // A fill that leaves the deficit at zero or below permits no pick
-  wire q_fill_ok = ~s2_q_fill_reg | (~q_fill_sum[DEF_W-1] & |q_fill_sum);
-  wire g_fill_ok = ~s2_g_fill_reg | (~g_fill_sum[DEF_W-1] & |g_fill_sum);
-  wire drr_pick = s2_pick_reg & q_fill_ok & g_fill_ok;
+  wire q_fill_ok = ~s2_q_fill | (~q_fill_sum[DEF_W-1] & |q_fill_sum);
+  wire g_fill_ok = ~s2_g_fill | (~g_fill_sum[DEF_W-1] & |g_fill_sum);
+  wire drr_pick = s2_pick & q_fill_ok & g_fill_ok;
 
   // ==========================================================================
   // Stage 3 registers
@@ -332,15 +354,15 @@ module rp_sched_drr #(
       s3_q_move_reg    <= 1'b0;
       s3_wrap_reg      <= 1'b0;
     end else if (sel_valid) begin
-      s3_nc_reg        <= s2_nc_reg;
-      s3_pick_reg      <= s2_pick_reg;
+      s3_nc_reg        <= s2_nc;
+      s3_pick_reg      <= s2_pick;
       s3_drr_pick_reg  <= drr_pick;
       s3_g_fill_ok_reg <= g_fill_ok;
-      s3_g_fill_reg    <= s2_g_fill_reg;
-      s3_q_fill_reg    <= s2_q_fill_reg;
-      s3_g_move_reg    <= s2_g_move_reg;
-      s3_q_move_reg    <= s2_q_move_reg;
-      s3_wrap_reg      <= s2_wrap_reg;
+      s3_g_fill_reg    <= s2_g_fill;
+      s3_q_fill_reg    <= s2_q_fill;
+      s3_g_move_reg    <= s2_g_move;
+      s3_q_move_reg    <= s2_q_move;
+      s3_wrap_reg      <= s2_wrap;
     end
   end
 
@@ -349,8 +371,8 @@ module rp_sched_drr #(
       s3_port_reg        <= sel_port;
       s3_queue_reg       <= sel_queue;
       s3_group_index_reg <= sel_group;
-      s3_group_reg       <= s2_group_reg;
-      s3_slot_reg        <= s2_slot_reg;
+      s3_group_reg       <= s2_group;
+      s3_slot_reg        <= s2_slot;
       s3_q_fill_sum_reg  <= q_fill_sum;
       s3_g_fill_sum_reg  <= g_fill_sum;
       s3_len_reg         <= sel_len;

@@ -22,7 +22,6 @@ rp_deq_port.v
 rp_deq.v
 rp_sched_rr.v
 rp_sched_step.v
-rp_sched_cal_prefix.v
 rp_sched_cal.v
 rp_sched_drr.v
 rp_sched.v

@@ -8,6 +8,7 @@ dv/checkers/rp_mcast_chk.sv
 dv/checkers/rp_qmgr_chk.sv
 dv/checkers/rp_deq_chk.sv
 dv/checkers/rp_sched_chk.sv
+dv/checkers/rp_sched_cal_chk.sv
 dv/checkers/rp_pfcwd_chk.sv
 dv/checkers/rp_csr_chk.sv
 dv/checkers/rp_tm_chk.sv
