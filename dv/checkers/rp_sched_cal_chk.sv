@@ -115,34 +115,58 @@ module rp_sched_cal_chk #(
   a_pre_cand :
   assert property (@(posedge clk) disable iff (!rst_n)
     pre_cand_reg == (elig_reg & ~window2_reg & ~window3_reg))
-  else $error("rp_sched_cal: port candidates %h stale", pre_cand_reg);
+  else $error("rp_sched_cal: port candidates %h stale", $sampled(pre_cand_reg));
 
   a_port_cand :
   assert property (@(posedge clk) disable iff (!rst_n) port_cand == ref_port_cand)
-  else $error("rp_sched_cal: port candidates %h, expected %h", port_cand, ref_port_cand);
+  else
+    $error(
+        "rp_sched_cal: port candidates %h, expected %h",
+        $sampled(
+            port_cand
+        ),
+        $sampled(
+            ref_port_cand
+        )
+    );
 
   a_slot_cand :
   assert property (@(posedge clk) disable iff (!rst_n) slot_cand == ref_slot_cand)
-  else $error("rp_sched_cal: slot candidates %h, expected %h", slot_cand, ref_slot_cand);
+  else
+    $error(
+        "rp_sched_cal: slot candidates %h, expected %h",
+        $sampled(
+            slot_cand
+        ),
+        $sampled(
+            ref_slot_cand
+        )
+    );
 
   a_found :
   assert property (@(posedge clk) disable iff (!rst_n) cal_found == (|ref_slot_cand))
-  else $error("rp_sched_cal: search found %b, expected %b", cal_found, |ref_slot_cand);
+  else
+    $error(
+        "rp_sched_cal: search found %b, expected %b", $sampled(cal_found), $sampled(|ref_slot_cand)
+    );
 
   // ==========================================================================
   // Search
   // ==========================================================================
   a_grant_slot :
   assert property (@(posedge clk) disable iff (!rst_n) cal_found |-> slot_grant == ref_grant)
-  else $error("rp_sched_cal: slot %h taken, expected %h", slot_grant, ref_grant);
+  else
+    $error("rp_sched_cal: slot %h taken, expected %h", $sampled(slot_grant), $sampled(ref_grant));
 
   a_grant_port :
   assert property (@(posedge clk) disable iff (!rst_n) cal_take |-> port_grant == ref_port)
-  else $error("rp_sched_cal: port %h granted, expected %h", port_grant, ref_port);
+  else
+    $error("rp_sched_cal: port %h granted, expected %h", $sampled(port_grant), $sampled(ref_port));
 
   a_pointer :
   assert property (@(posedge clk) disable iff (!rst_n) cal_take |-> after_next == ref_after)
-  else $error("rp_sched_cal: pointer mask %h, expected %h", after_next, ref_after);
+  else
+    $error("rp_sched_cal: pointer mask %h, expected %h", $sampled(after_next), $sampled(ref_after));
 
 endmodule
 
