@@ -72,7 +72,8 @@ held for the plan as written.
 
 The changes below altered the architecture after the first landing: the
 scheduler was pipelined for the clock, the per-queue counters moved into
-register files, and the copy unit and its pool were built. Each was worked
+register files, the copy unit and its pool were built, and the calendar search
+gained a registered candidate stage. Each was worked
 through with the cases below before it was taken.
 
 .. table:: Later change cases
@@ -98,4 +99,13 @@ through with the cases below before it was taken.
         RAM
    8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
         while the first copy of its packet is already appended                        a descriptor write is never refused
+   9    The calendar's slot candidates are registered a cycle before the    High      The candidate stage leaves out the ports still in     rp_sched_cal_chk,
+        search, so they miss the port evaluated in that cycle and a                   their window in the next cycle. The slots of the      top_calendar_adjacent,
+        calendar load, and a port is found again inside its window or on              port just evaluated are removed by a mask             top_line_rate; a
+        a slot it no longer owns                                                      registered with its evaluation, and the search reads  calendar write under
+                                                                                      a calendar copy loaded one cycle after the            traffic is a
+                                                                                      candidates' copy                                      top-level test to come
+   10   Stage 2 selects the granted step from the registered steps of       High      The grant register and the steps load together on     rp_sched_chk,
+        every port, and a grant left from an earlier evaluation selects               every evaluation, and stage 3 takes stage 2 only in   top_fairness,
+        a stale step                                                                  the cycle after one                                   top_quantum_rewrite
    ===  ==================================================================  ========  ====================================================  ======================

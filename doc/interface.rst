@@ -410,8 +410,9 @@ given in the next table, for a pick in cycle t.
    Cycle      Stage        Status read
    =========  ===========  ==================================================================
    t - 3      Summary      All queue, port and pause status, into the per-port eligibility
-                           summary. A port picked in cycle t - 4 counts as ready only with
-                           ``port_ctx_two``, since port status does not show that pick yet.
+                           summary and the calendar's slot candidates. A port picked in cycle
+                           t - 4 counts as ready only with ``port_ctx_two``, since port status
+                           does not show that pick yet.
    t - 2      Calendar     The summary, for the calendar, and queue and pause status of every
                            port, for the DRR step. ``stat_sched_eval`` is high in this cycle.
    t - 1      Operands     ``q_head_len`` of the chosen queue
@@ -449,6 +450,21 @@ and every bit is one count.
    evt_q_restore         pfcwd               Restore per queue
    evt_credit_overflow   deq                 Sticky credit overflow per port
    ====================  ==================  ========================================
+
+Two configuration strobes tell the scheduler when to take new values. They
+are listed in the next table.
+
+.. table:: Configuration strobes
+
+   ====================  ==================  ==============================================================
+   Strobe                From, to            High for one cycle
+   ====================  ==================  ==============================================================
+   cfg_cal_load          csr, sched          In the first cycle in which ``cfg_cal_port`` or ``cfg_cal_len``
+                                             shows a written value, and in the first cycle after reset
+   cfg_apply             csr, sched          After an APPLY write, with the written bits (section 8.2)
+   ====================  ==================  ==============================================================
+
+The scheduler loads its calendar copy on ``cfg_cal_load`` alone.
 
 7 Observation for Tests
 =======================

@@ -293,6 +293,12 @@ port 5 slots, 42 in all, spread over the calendar. This gives every port about
 23% more decisions than its 64-byte line rate needs, and credits then pace each
 port to its MAC. Build B gives each port one slot.
 
+Software changes the calendar through the CAL_SLOT and CAL_LEN registers. A
+write is used by the search from the second cycle after the register block's
+load strobe, and the search position is kept. The claims for slots passed in
+the cycle of the strobe and in the next cycle are counted against the new
+calendar.
+
 6.2 Queue eligibility
 ---------------------
 
