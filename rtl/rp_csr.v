@@ -1,5 +1,5 @@
 // ============================================================================
-// rp_csr.v : APB4 configuration registers and event counters
+// rp_csr.v : APB4 slave, address decode and read data
 // ============================================================================
 `include "rp_tm_defs.vh"
 
@@ -59,9 +59,10 @@ module rp_csr #(
     stat_free_cells
 );
 
-  // Shared width table, not every entry is used here
+  // Shared width table and register map, not every entry is used here
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
+  `include "rp_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -124,111 +125,8 @@ module rp_csr #(
   input wire [CNT_W-1:0] stat_shared_used;
   input wire [CNT_W-1:0] stat_free_cells;
 
-  // ==========================================================================
-  // Register map
-  // ==========================================================================
   localparam DATA_W = `RP_APB_DATA_W;
   localparam ADDR_W = `RP_APB_ADDR_W;
-  localparam COUNT_W = 32;
-  localparam QUANTUM_W = `RP_QUANTUM_W;
-  localparam PG_PROF_W = `RP_NUM_PRIO * `RP_PROF_W;
-  localparam GROUP_SEL_W = $clog2(NUM_GROUPS);
-  localparam PORT_SLOTS = 1 << PORT_W;
-  localparam GROUP_SLOTS = 1 << GROUP_SEL_W;
-  localparam QUEUE_SLOTS = 1 << GQ_W;
-
-  localparam [ADDR_W-1:0] ADDR_ID = 16'h0000;
-  localparam [ADDR_W-1:0] ADDR_SIZES = 16'h0004;
-  localparam [ADDR_W-1:0] ADDR_LOSSLESS = 16'h0010;
-  localparam [ADDR_W-1:0] ADDR_SHARED_SIZE = 16'h0014;
-  localparam [ADDR_W-1:0] ADDR_WD_CTRL = 16'h0018;
-  localparam [ADDR_W-1:0] ADDR_WD_DETECT = 16'h001C;
-  localparam [ADDR_W-1:0] ADDR_WD_RESTORE = 16'h0020;
-  localparam [ADDR_W-1:0] ADDR_WD_TIMEBASE = 16'h0024;
-  localparam [ADDR_W-1:0] ADDR_COPY_RESERVE = 16'h0028;
-  localparam [ADDR_W-1:0] ADDR_COPY_XOFF = 16'h002C;
-  localparam [ADDR_W-1:0] ADDR_COPY_XON = 16'h0030;
-  localparam [ADDR_W-1:0] ADDR_CAL_LEN = 16'h0034;
-  localparam [ADDR_W-1:0] ADDR_APPLY = 16'h0038;
-  localparam [ADDR_W-1:0] ADDR_MALFORMED = 16'h0040;
-  localparam [ADDR_W-1:0] ADDR_LOSSLESS_DROPS = 16'h0044;
-  localparam [ADDR_W-1:0] ADDR_COPY_DROPS = 16'h0048;
-  localparam [ADDR_W-1:0] ADDR_CREDIT_OVF = 16'h004C;
-  localparam [ADDR_W-1:0] ADDR_SHARED_USED = 16'h0050;
-  localparam [ADDR_W-1:0] ADDR_FREE_CELLS = 16'h0054;
-
-  // array bases, compared above each index
-  localparam [9:0] BLOCK_PROFILE = 10'h002;
-  localparam [7:0] PAGE_PRIO_MAP = 8'h01;
-  localparam [7:0] PAGE_CAL_SLOT = 8'h02;
-  localparam [5:0] BLOCK_PG_PROFILE = 6'h01;
-  localparam [4:0] BLOCK_G_QUANTUM = 5'h01;
-  localparam [5:0] BLOCK_Q_QUANTUM = 6'h04;
-  localparam [5:0] BLOCK_Q_ALPHA = 6'h05;
-  localparam [5:0] BLOCK_Q_MARK = 6'h06;
-  localparam [5:0] BLOCK_Q_DROPS = 6'h08;
-  localparam [5:0] BLOCK_Q_MARKS = 6'h09;
-  localparam [5:0] BLOCK_Q_STORMS = 6'h0A;
-  localparam [5:0] BLOCK_Q_RESTORES = 6'h0B;
-
-  // ==========================================================================
-  // Reset values
-  // ==========================================================================
-  localparam IS_FORMAL = (BUILD == `RP_BUILD_FORMAL);
-  localparam LOSSLESS_PER_PORT = 2;
-
-  localparam [DATA_W-1:0] ID_VALUE = 32'h5250_5400 + BUILD;
-  localparam [`RP_NUM_PRIO-1:0] RESET_LOSSLESS = 8'h18;
-  localparam RESET_MIN = IS_FORMAL ? 0 : 8;
-  localparam RESET_HDRM = IS_FORMAL ? 2 : 80;
-  localparam RESET_XOFF = IS_FORMAL ? 4 : 256;
-  localparam RESET_XON = IS_FORMAL ? 2 : 192;
-  localparam RESET_SHARED = NUM_CELLS - NUM_PORTS * `RP_NUM_PRIO * RESET_MIN
-                            - NUM_PORTS * LOSSLESS_PER_PORT * RESET_HDRM;
-  localparam RESET_COPY_RESERVE = IS_FORMAL ? 1 : 64;
-  localparam RESET_COPY_XOFF = IS_FORMAL ? 2 : 256;
-  localparam RESET_COPY_XON = IS_FORMAL ? 4 : 512;
-  localparam RESET_TIMEBASE = IS_FORMAL ? 1 : 384;
-  localparam RESET_DETECT = IS_FORMAL ? 4 : 100;
-  localparam RESET_RESTORE = IS_FORMAL ? 8 : 200;
-  localparam RESET_QUANTUM = 9216;
-  localparam RESET_ALPHA = 5;
-  localparam RESET_MARK = NUM_CELLS;
-
-  // Lossless priorities 3 and 4 select profile 1, the others profile 0
-  localparam [PG_PROF_W-1:0] RESET_PG_PROFILE = 16'h0140;
-
-  // Build A calendar: 2 slots for each 10 GbE port, 5 for each 25 GbE port
-  localparam FAST_PORTS = 2;
-  localparam FAST_SLOTS_PER_PORT = 5;
-  localparam SLOW_SLOTS_PER_PORT = 2;
-  localparam FAST_SLOTS = FAST_PORTS * FAST_SLOTS_PER_PORT;
-  localparam SLOW_PORTS = NUM_PORTS - FAST_PORTS;
-  localparam CAL_LEN_A = SLOW_PORTS * SLOW_SLOTS_PER_PORT + FAST_SLOTS;
-  localparam RESET_CAL_LEN = (BUILD == `RP_BUILD_A) ? CAL_LEN_A : NUM_PORTS;
-
-  // Fast-port slots fall where the running share slot * 10 / 42 steps up,
-  // so both port classes are spread evenly over the calendar.
-  function integer cal_reset_port;
-    input integer slot;
-    integer fast_before;
-    integer fast_here;
-    begin
-      fast_before = (slot * FAST_SLOTS) / CAL_LEN_A;
-      fast_here   = ((slot + 1) * FAST_SLOTS) / CAL_LEN_A - fast_before;
-      if (slot >= RESET_CAL_LEN) cal_reset_port = 0;
-      else if (BUILD != `RP_BUILD_A) cal_reset_port = slot;
-      else if (fast_here != 0) cal_reset_port = SLOW_PORTS + (fast_before % FAST_PORTS);
-      else cal_reset_port = (slot - fast_before) % SLOW_PORTS;
-    end
-  endfunction
-
-  function integer prio_reset;
-    input integer queue;
-    begin
-      prio_reset = (queue * `RP_NUM_PRIO) / QUEUES_PER_PORT;
-    end
-  endfunction
 
   // ==========================================================================
   // Bus control
@@ -245,13 +143,8 @@ module rp_csr #(
   wire              bus_write;
   wire              bus_read;
   wire [DATA_W-1:0] strobe_mask;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DATA_W-1:0] write_word;  // no field reaches the top bits
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [DATA_W-1:0] read_value;
+  wire [DATA_W-1:0] read_value;
   wire [DATA_W-1:0] count_value;
-  wire [DATA_W-1:0] traffic_count;
-  wire [DATA_W-1:0] watchdog_count;
   wire              count_hit;
   reg               addr_mapped;
   reg               addr_read_only;
@@ -295,44 +188,35 @@ module rp_csr #(
     end
   end
 
-  assign s_apb_pready = pready_reg;
+  assign s_apb_pready  = pready_reg;
   assign s_apb_pslverr = pready_reg & pslverr_reg;
-  assign s_apb_prdata = prdata_reg;
-
-  // Byte strobes merge the write data into the addressed register's value
-  assign write_word = (read_value & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+  assign s_apb_prdata  = prdata_reg;
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  wire            hit_profile;
-  wire            hit_prio_map;
-  wire            hit_cal_slot;
-  wire            hit_pg_profile;
-  wire            hit_g_quantum;
-  wire            hit_q_quantum;
-  wire            hit_q_alpha;
-  wire            hit_q_mark;
-  wire            hit_q_drops;
-  wire            hit_q_marks;
-  wire            hit_q_storms;
-  wire            hit_q_restores;
-  wire            hit_queue;
-  wire [GQ_W-1:0] queue_select;
-  wire [     1:0] profile_index;
-  wire [     1:0] profile_field;
-  wire [     5:0] slot_index;
-  wire [     7:0] port_index;
-  wire [     8:0] group_index;
-  wire [     7:0] queue_index;
+  wire       hit_profile;
+  wire       hit_prio_map;
+  wire       hit_cal_slot;
+  wire       hit_pg_profile;
+  wire       hit_g_quantum;
+  wire       hit_q_quantum;
+  wire       hit_q_alpha;
+  wire       hit_q_mark;
+  wire       hit_q_drops;
+  wire       hit_q_marks;
+  wire       hit_q_storms;
+  wire       hit_q_restores;
+  wire       hit_queue;
+  wire [5:0] slot_index;
+  wire [7:0] port_index;
+  wire [8:0] group_index;
+  wire [7:0] queue_index;
 
-  assign profile_index = addr_reg[5:4];
-  assign profile_field = addr_reg[3:2];
   assign slot_index = addr_reg[7:2];
   assign port_index = addr_reg[9:2];
   assign group_index = addr_reg[10:2];
   assign queue_index = addr_reg[9:2];
-  assign queue_select = queue_index[GQ_W-1:0];
 
   assign hit_profile = (addr_reg[15:6] == BLOCK_PROFILE);
   assign hit_prio_map = (addr_reg[15:8] == PAGE_PRIO_MAP) & ({26'd0, slot_index} < QUEUES_PER_PORT);
@@ -367,513 +251,99 @@ module rp_csr #(
   end
 
   // ==========================================================================
-  // Scalar configuration
+  // Configuration registers
   // ==========================================================================
-  reg  [ `RP_NUM_PRIO-1:0] lossless_reg;
-  reg  [        CNT_W-1:0] shared_size_reg;
-  reg                      wd_enable_reg;
-  reg  [`RP_WD_TIME_W-1:0] wd_detect_reg;
-  reg  [`RP_WD_TIME_W-1:0] wd_restore_reg;
-  reg  [`RP_WD_BASE_W-1:0] wd_timebase_reg;
-  reg  [   COPY_CNT_W-1:0] copy_reserve_reg;
-  reg  [   COPY_CNT_W-1:0] copy_xoff_reg;
-  reg  [   COPY_CNT_W-1:0] copy_xon_reg;
-  reg  [      `RP_CAL_W:0] cal_len_reg;
-  reg  [    NUM_PORTS-1:0] apply_reg;
-  reg  [    NUM_PORTS-1:0] credit_ovf_reg;
-
-  wire [       DATA_W-1:0] lossless_word;
-  wire [       DATA_W-1:0] shared_size_word;
-  wire [       DATA_W-1:0] wd_ctrl_word;
-  wire [       DATA_W-1:0] wd_detect_word;
-  wire [       DATA_W-1:0] wd_restore_word;
-  wire [       DATA_W-1:0] wd_timebase_word;
-  wire [       DATA_W-1:0] copy_reserve_word;
-  wire [       DATA_W-1:0] copy_xoff_word;
-  wire [       DATA_W-1:0] copy_xon_word;
-  wire [       DATA_W-1:0] cal_len_word;
-  wire [       DATA_W-1:0] credit_ovf_word;
-  wire [       DATA_W-1:0] sizes_word;
-  wire [       DATA_W-1:0] shared_used_word;
-  wire [       DATA_W-1:0] free_cells_word;
-  wire [       DATA_W-1:0] apply_word;
-  wire [    NUM_PORTS-1:0] credit_ovf_next;
-  wire                     credit_ovf_en;
-  wire                     credit_ovf_write;
-  wire                     apply_write;
-
-  assign lossless_word     = {{(DATA_W - `RP_NUM_PRIO) {1'b0}}, lossless_reg};
-  assign shared_size_word  = {{(DATA_W - CNT_W) {1'b0}}, shared_size_reg};
-  assign wd_ctrl_word      = {{(DATA_W - 1) {1'b0}}, wd_enable_reg};
-  assign wd_detect_word    = {{(DATA_W - `RP_WD_TIME_W) {1'b0}}, wd_detect_reg};
-  assign wd_restore_word   = {{(DATA_W - `RP_WD_TIME_W) {1'b0}}, wd_restore_reg};
-  assign wd_timebase_word  = {{(DATA_W - `RP_WD_BASE_W) {1'b0}}, wd_timebase_reg};
-  assign copy_reserve_word = {{(DATA_W - COPY_CNT_W) {1'b0}}, copy_reserve_reg};
-  assign copy_xoff_word    = {{(DATA_W - COPY_CNT_W) {1'b0}}, copy_xoff_reg};
-  assign copy_xon_word     = {{(DATA_W - COPY_CNT_W) {1'b0}}, copy_xon_reg};
-  assign cal_len_word      = {{(DATA_W - `RP_CAL_W - 1) {1'b0}}, cal_len_reg};
-  assign credit_ovf_word   = {{(DATA_W - NUM_PORTS) {1'b0}}, credit_ovf_reg};
-  assign shared_used_word  = {{(DATA_W - CNT_W) {1'b0}}, stat_shared_used};
-  assign free_cells_word   = {{(DATA_W - CNT_W) {1'b0}}, stat_free_cells};
-  assign apply_word        = {DATA_W{1'b0}};
-  assign sizes_word        = {8'd0, CLASS_GROUPS[7:0], QUEUES_PER_PORT[7:0], NUM_PORTS[7:0]};
-
-  always @(posedge clk) begin
-    if (!rst_n) lossless_reg <= RESET_LOSSLESS;
-    else if (write_ok & (addr_reg == ADDR_LOSSLESS)) lossless_reg <= write_word[`RP_NUM_PRIO-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) shared_size_reg <= RESET_SHARED[CNT_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_SHARED_SIZE)) shared_size_reg <= write_word[CNT_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) wd_enable_reg <= 1'b1;
-    else if (write_ok & (addr_reg == ADDR_WD_CTRL)) wd_enable_reg <= write_word[0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) wd_detect_reg <= RESET_DETECT[`RP_WD_TIME_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_WD_DETECT))
-      wd_detect_reg <= write_word[`RP_WD_TIME_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) wd_restore_reg <= RESET_RESTORE[`RP_WD_TIME_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_WD_RESTORE))
-      wd_restore_reg <= write_word[`RP_WD_TIME_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) wd_timebase_reg <= RESET_TIMEBASE[`RP_WD_BASE_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_WD_TIMEBASE))
-      wd_timebase_reg <= write_word[`RP_WD_BASE_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) copy_reserve_reg <= RESET_COPY_RESERVE[COPY_CNT_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_COPY_RESERVE))
-      copy_reserve_reg <= write_word[COPY_CNT_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) copy_xoff_reg <= RESET_COPY_XOFF[COPY_CNT_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_COPY_XOFF)) copy_xoff_reg <= write_word[COPY_CNT_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) copy_xon_reg <= RESET_COPY_XON[COPY_CNT_W-1:0];
-    else if (write_ok & (addr_reg == ADDR_COPY_XON)) copy_xon_reg <= write_word[COPY_CNT_W-1:0];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) cal_len_reg <= RESET_CAL_LEN[`RP_CAL_W:0];
-    else if (write_ok & (addr_reg == ADDR_CAL_LEN)) cal_len_reg <= write_word[`RP_CAL_W:0];
-  end
-
-  // Calendar load strobe, high with the first cycle of new calendar values
-  reg cal_load_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) cal_load_reg <= 1'b1;
-    else cal_load_reg <= write_ok & (hit_cal_slot | (addr_reg == ADDR_CAL_LEN));
-  end
-
-  assign cfg_cal_load = cal_load_reg;
-
-  // APPLY bits are one-cycle pulses
-  assign apply_write  = write_ok & (addr_reg == ADDR_APPLY);
-
-  always @(posedge clk) begin
-    if (!rst_n) apply_reg <= {NUM_PORTS{1'b0}};
-    else if (apply_write | (|apply_reg))
-      apply_reg <= apply_write ? (s_apb_pwdata[NUM_PORTS-1:0] & strobe_mask[NUM_PORTS-1:0]) :
-          {NUM_PORTS{1'b0}};
-  end
-
-  // A credit overflow in the cycle of a clearing write stays set
-  assign credit_ovf_write = write_ok & (addr_reg == ADDR_CREDIT_OVF);
-  assign credit_ovf_next  = (credit_ovf_reg & ~({NUM_PORTS{credit_ovf_write}} &
-                            s_apb_pwdata[NUM_PORTS-1:0] & strobe_mask[NUM_PORTS-1:0])) |
-                            evt_credit_overflow;
-  assign credit_ovf_en = credit_ovf_write | (|evt_credit_overflow);
-
-  always @(posedge clk) begin
-    if (!rst_n) credit_ovf_reg <= {NUM_PORTS{1'b0}};
-    else if (credit_ovf_en) credit_ovf_reg <= credit_ovf_next;
-  end
-
-  assign cfg_lossless_mask = lossless_reg;
-  assign cfg_shared_size   = shared_size_reg;
-  assign cfg_wd_enable     = wd_enable_reg;
-  assign cfg_wd_detect     = wd_detect_reg;
-  assign cfg_wd_restore    = wd_restore_reg;
-  assign cfg_wd_timebase   = wd_timebase_reg;
-  assign cfg_copy_reserve  = copy_reserve_reg;
-  assign cfg_copy_xoff     = copy_xoff_reg;
-  assign cfg_copy_xon      = copy_xon_reg;
-  assign cfg_cal_len       = cal_len_reg;
-  assign cfg_apply         = apply_reg;
-
-  // ==========================================================================
-  // Admission profiles
-  // ==========================================================================
-  wire [DATA_W-1:0] profile_word[0:`RP_NUM_PROFILES*4-1];
-
-  genvar prof;
-  genvar field;
-  generate
-    for (prof = 0; prof < `RP_NUM_PROFILES; prof = prof + 1) begin : g_profile
-      for (field = 0; field < 4; field = field + 1) begin : g_field
-        localparam RESET_VALUE = (prof == 0 && field == 0) ? RESET_MIN :
-                                 (prof == 1 && field == 0) ? RESET_MIN :
-                                 (prof == 1 && field == 1) ? RESET_HDRM :
-                                 (prof == 1 && field == 2) ? RESET_XOFF :
-                                 (prof == 1 && field == 3) ? RESET_XON : 0;
-
-        reg  [CNT_W-1:0] value_reg;
-        wire             value_en;
-
-        assign value_en = write_ok & hit_profile & (profile_index == prof) &
-            (profile_field == field);
-
-        always @(posedge clk) begin
-          if (!rst_n) value_reg <= RESET_VALUE[CNT_W-1:0];
-          else if (value_en) value_reg <= write_word[CNT_W-1:0];
-        end
-
-        assign profile_word[prof*4+field] = {{(DATA_W - CNT_W) {1'b0}}, value_reg};
-      end
-
-      assign cfg_prof_min[prof*CNT_W+:CNT_W]  = g_field[0].value_reg;
-      assign cfg_prof_hdrm[prof*CNT_W+:CNT_W] = g_field[1].value_reg;
-      assign cfg_prof_xoff[prof*CNT_W+:CNT_W] = g_field[2].value_reg;
-      assign cfg_prof_xon[prof*CNT_W+:CNT_W]  = g_field[3].value_reg;
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Priority map
-  // ==========================================================================
-  wire [DATA_W-1:0] prio_map_word[0:QUEUES_PER_PORT-1];
-
-  genvar qindex;
-  generate
-    for (qindex = 0; qindex < QUEUES_PER_PORT; qindex = qindex + 1) begin : g_prio_map
-      localparam RESET_VALUE = prio_reset(qindex);
-
-      reg  [`RP_PRIO_W-1:0] prio_reg;
-      wire                  prio_en;
-
-      assign prio_en = write_ok & hit_prio_map & (slot_index == qindex);
-
-      always @(posedge clk) begin
-        if (!rst_n) prio_reg <= RESET_VALUE[`RP_PRIO_W-1:0];
-        else if (prio_en) prio_reg <= write_word[`RP_PRIO_W-1:0];
-      end
-
-      assign cfg_prio_map[qindex*`RP_PRIO_W+:`RP_PRIO_W] = prio_reg;
-      assign prio_map_word[qindex] = {{(DATA_W - `RP_PRIO_W) {1'b0}}, prio_reg};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Port calendar
-  // ==========================================================================
-  wire [DATA_W-1:0] cal_slot_word[0:`RP_CAL_SLOTS-1];
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < `RP_CAL_SLOTS; slot = slot + 1) begin : g_cal_slot
-      localparam RESET_VALUE = cal_reset_port(slot);
-
-      reg  [PORT_W-1:0] port_reg;
-      wire              port_en;
-
-      assign port_en = write_ok & hit_cal_slot & (slot_index == slot);
-
-      always @(posedge clk) begin
-        if (!rst_n) port_reg <= RESET_VALUE[PORT_W-1:0];
-        else if (port_en) port_reg <= write_word[PORT_W-1:0];
-      end
-
-      assign cfg_cal_port[slot*PORT_W+:PORT_W] = port_reg;
-      assign cal_slot_word[slot] = {{(DATA_W - PORT_W) {1'b0}}, port_reg};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Ingress group profiles
-  // ==========================================================================
-  wire [DATA_W-1:0] pg_profile_word[0:PORT_SLOTS-1];
-
-  genvar port;
-  generate
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_pg_profile
-      reg  [PG_PROF_W-1:0] select_reg;
-      wire                 select_en;
-
-      assign select_en = write_ok & hit_pg_profile & (port_index == port);
-
-      always @(posedge clk) begin
-        if (!rst_n) select_reg <= RESET_PG_PROFILE;
-        else if (select_en) select_reg <= write_word[PG_PROF_W-1:0];
-      end
-
-      assign cfg_pg_prof[port*PG_PROF_W+:PG_PROF_W] = select_reg;
-      assign pg_profile_word[port] = {{(DATA_W - PG_PROF_W) {1'b0}}, select_reg};
-    end
-  endgenerate
-
-  // Unused read slots return 0 so that every index has a defined value
-  generate
-    for (port = NUM_PORTS; port < PORT_SLOTS; port = port + 1) begin : g_pg_profile_pad
-      assign pg_profile_word[port] = {DATA_W{1'b0}};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Group quanta
-  // ==========================================================================
-  wire [DATA_W-1:0] g_quantum_word[0:GROUP_SLOTS-1];
-
-  genvar group;
-  generate
-    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group
-      reg  [QUANTUM_W-1:0] quantum_reg;
-      wire                 quantum_en;
-
-      assign quantum_en = write_ok & hit_g_quantum & (group_index == group);
-
-      always @(posedge clk) begin
-        if (!rst_n) quantum_reg <= RESET_QUANTUM[QUANTUM_W-1:0];
-        else if (quantum_en) quantum_reg <= write_word[QUANTUM_W-1:0];
-      end
-
-      assign cfg_g_quantum[group*QUANTUM_W+:QUANTUM_W] = quantum_reg;
-      assign g_quantum_word[group] = {{(DATA_W - QUANTUM_W) {1'b0}}, quantum_reg};
-    end
-  endgenerate
-
-  generate
-    for (group = NUM_GROUPS; group < GROUP_SLOTS; group = group + 1) begin : g_group_pad
-      assign g_quantum_word[group] = {DATA_W{1'b0}};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Queue configuration
-  // ==========================================================================
-  wire [DATA_W-1:0] q_quantum_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_alpha_word[0:QUEUE_SLOTS-1];
-  wire [DATA_W-1:0] q_mark_word[0:QUEUE_SLOTS-1];
-
-  genvar queue;
-  generate
-    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
-      wire                   selected;
-      wire [  QUANTUM_W-1:0] quantum;
-      wire [`RP_ALPHA_W-1:0] alpha;
-      wire [      CNT_W-1:0] mark;
-
-      assign selected = write_ok & (queue_index == queue);
-
-      rp_csr_queue #(
-          .MARK_W       (CNT_W),
-          .RESET_QUANTUM(RESET_QUANTUM),
-          .RESET_ALPHA  (RESET_ALPHA),
-          .RESET_MARK   (RESET_MARK)
-      ) u_queue (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .write_word   (write_word),
-          .write_quantum(selected & hit_q_quantum),
-          .write_alpha  (selected & hit_q_alpha),
-          .write_mark   (selected & hit_q_mark),
-          .quantum      (quantum),
-          .alpha        (alpha),
-          .mark         (mark)
-      );
-
-      assign cfg_q_quantum[queue*QUANTUM_W+:QUANTUM_W] = quantum;
-      assign cfg_q_alpha[queue*`RP_ALPHA_W+:`RP_ALPHA_W] = alpha;
-      assign cfg_q_mark[queue*CNT_W+:CNT_W] = mark;
-
-      assign q_quantum_word[queue] = {{(DATA_W - QUANTUM_W) {1'b0}}, quantum};
-      assign q_alpha_word[queue] = {{(DATA_W - `RP_ALPHA_W) {1'b0}}, alpha};
-      assign q_mark_word[queue] = {{(DATA_W - CNT_W) {1'b0}}, mark};
-    end
-  endgenerate
-
-  generate
-    for (queue = NUM_QUEUES; queue < QUEUE_SLOTS; queue = queue + 1) begin : g_queue_pad
-      assign q_quantum_word[queue] = {DATA_W{1'b0}};
-      assign q_alpha_word[queue]   = {DATA_W{1'b0}};
-      assign q_mark_word[queue]    = {DATA_W{1'b0}};
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Queue counters
-  // ==========================================================================
-  // Drops and marks share one RAM word per queue, storms and restores
-  // another. A read gives its queue to the RAM in the setup phase, straight
-  // from the bus, so that the count is ready in the access cycle.
-  wire [             5:0] setup_block;
-  wire [             7:0] setup_queue;
-  wire                    setup_in_range;
-  wire                    setup_traffic;
-  wire                    setup_watchdog;
-  wire                    count_read;
-  wire [        GQ_W-1:0] count_queue;
-  wire [NUM_QUEUES*2-1:0] drop_inc;
-
-  assign setup_block = s_apb_paddr[15:10];
-  assign setup_queue = s_apb_paddr[9:2];
-  assign setup_in_range = ({24'd0, setup_queue} < NUM_QUEUES);
-  assign count_read = rst_n & bus_setup & ~s_apb_pwrite & setup_in_range;
-  assign setup_traffic = count_read & ((setup_block == BLOCK_Q_DROPS) |
-      (setup_block == BLOCK_Q_MARKS));
-  assign setup_watchdog = count_read & ((setup_block == BLOCK_Q_STORMS) |
-      (setup_block == BLOCK_Q_RESTORES));
-  assign count_queue = setup_queue[GQ_W-1:0];
-
-  // Counter reads bypass the register mux, which also feeds the strobe merge
-  assign count_hit = hit_q_drops | hit_q_marks | hit_q_storms | hit_q_restores;
-  assign count_value = (hit_q_drops | hit_q_marks) ? traffic_count : watchdog_count;
-
-  // Admission drops and drop-mode append drops can meet in one cycle
-  generate
-    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_drop_inc
-      assign drop_inc[queue*2+:2] = {
-        evt_q_drop[queue] & evt_q_flush_drop[queue], evt_q_drop[queue] ^ evt_q_flush_drop[queue]
-      };
-    end
-  endgenerate
-
-  rp_csr_count #(
-      .NUM_QUEUES (NUM_QUEUES),
-      .FIRST_RATE (2),
-      .SECOND_RATE(1)
-  ) u_traffic (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .first_inc   (drop_inc),
-      .second_inc  (evt_q_mark),
-      .read_en     (setup_traffic),
-      .read_queue  (count_queue),
-      .read_second (setup_block == BLOCK_Q_MARKS),
-      .read_count  (traffic_count),
-      .clear_en    (write_ok & (hit_q_drops | hit_q_marks)),
-      .clear_queue (queue_select),
-      .clear_second(hit_q_marks)
-  );
-
-  rp_csr_count #(
-      .NUM_QUEUES (NUM_QUEUES),
-      .FIRST_RATE (1),
-      .SECOND_RATE(1)
-  ) u_watchdog (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .first_inc   (evt_q_storm),
-      .second_inc  (evt_q_restore),
-      .read_en     (setup_watchdog),
-      .read_queue  (count_queue),
-      .read_second (setup_block == BLOCK_Q_RESTORES),
-      .read_count  (watchdog_count),
-      .clear_en    (write_ok & (hit_q_storms | hit_q_restores)),
-      .clear_queue (queue_select),
-      .clear_second(hit_q_restores)
+  wire [DATA_W-1:0] config_value;
+
+  rp_csr_config #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES),
+      .BUILD          (BUILD)
+  ) u_config (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .addr             (addr_reg),
+      .write_ok         (write_ok),
+      .write_data       (s_apb_pwdata),
+      .strobe_mask      (strobe_mask),
+      .hit_profile      (hit_profile),
+      .hit_prio_map     (hit_prio_map),
+      .hit_cal_slot     (hit_cal_slot),
+      .hit_pg_profile   (hit_pg_profile),
+      .hit_g_quantum    (hit_g_quantum),
+      .hit_q_quantum    (hit_q_quantum),
+      .hit_q_alpha      (hit_q_alpha),
+      .hit_q_mark       (hit_q_mark),
+      .read_value       (config_value),
+      .cfg_lossless_mask(cfg_lossless_mask),
+      .cfg_prio_map     (cfg_prio_map),
+      .cfg_shared_size  (cfg_shared_size),
+      .cfg_prof_min     (cfg_prof_min),
+      .cfg_prof_hdrm    (cfg_prof_hdrm),
+      .cfg_prof_xoff    (cfg_prof_xoff),
+      .cfg_prof_xon     (cfg_prof_xon),
+      .cfg_pg_prof      (cfg_pg_prof),
+      .cfg_q_alpha      (cfg_q_alpha),
+      .cfg_q_mark       (cfg_q_mark),
+      .cfg_copy_reserve (cfg_copy_reserve),
+      .cfg_copy_xoff    (cfg_copy_xoff),
+      .cfg_copy_xon     (cfg_copy_xon),
+      .cfg_cal_port     (cfg_cal_port),
+      .cfg_cal_len      (cfg_cal_len),
+      .cfg_cal_load     (cfg_cal_load),
+      .cfg_q_quantum    (cfg_q_quantum),
+      .cfg_g_quantum    (cfg_g_quantum),
+      .cfg_apply        (cfg_apply),
+      .cfg_wd_enable    (cfg_wd_enable),
+      .cfg_wd_detect    (cfg_wd_detect),
+      .cfg_wd_restore   (cfg_wd_restore),
+      .cfg_wd_timebase  (cfg_wd_timebase)
   );
 
   // ==========================================================================
-  // Block counters
+  // Counters and status
   // ==========================================================================
-  wire [COUNT_W-1:0] malformed_count;
-  wire [COUNT_W-1:0] lossless_drops_count;
-  wire [COUNT_W-1:0] copy_drops_count;
+  wire [DATA_W-1:0] event_value;
 
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_malformed (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_malformed),
-      .clear(write_ok & (addr_reg == ADDR_MALFORMED)),
-      .count(malformed_count)
+  rp_csr_events #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES)
+  ) u_events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .setup_read         (bus_setup & ~s_apb_pwrite),
+      .setup_addr         (s_apb_paddr),
+      .addr               (addr_reg),
+      .write_ok           (write_ok),
+      .write_data         (s_apb_pwdata),
+      .strobe_mask        (strobe_mask),
+      .hit_q_drops        (hit_q_drops),
+      .hit_q_marks        (hit_q_marks),
+      .hit_q_storms       (hit_q_storms),
+      .hit_q_restores     (hit_q_restores),
+      .count_hit          (count_hit),
+      .count_value        (count_value),
+      .read_value         (event_value),
+      .evt_q_drop         (evt_q_drop),
+      .evt_q_flush_drop   (evt_q_flush_drop),
+      .evt_q_mark         (evt_q_mark),
+      .evt_malformed      (evt_malformed),
+      .evt_lossless_drop  (evt_lossless_drop),
+      .evt_copy_drop      (evt_copy_drop),
+      .evt_q_storm        (evt_q_storm),
+      .evt_q_restore      (evt_q_restore),
+      .evt_credit_overflow(evt_credit_overflow),
+      .stat_shared_used   (stat_shared_used),
+      .stat_free_cells    (stat_free_cells)
   );
 
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_lossless_drops (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_lossless_drop),
-      .clear(write_ok & (addr_reg == ADDR_LOSSLESS_DROPS)),
-      .count(lossless_drops_count)
-  );
-
-  rp_csr_counter #(
-      .WIDTH(COUNT_W),
-      .INC_W(1)
-  ) u_copy_drops (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (evt_copy_drop),
-      .clear(write_ok & (addr_reg == ADDR_COPY_DROPS)),
-      .count(copy_drops_count)
-  );
-
-  // ==========================================================================
-  // Read data
-  // ==========================================================================
-  // Array reads use the low index bits only, and the hit flags exclude
-  // indexes past each array's end.
-  wire [     PORT_W-1:0] port_select;
-  wire [GROUP_SEL_W-1:0] group_select;
-  wire [      QID_W-1:0] prio_select;
-
-  assign port_select  = port_index[PORT_W-1:0];
-  assign group_select = group_index[GROUP_SEL_W-1:0];
-  assign prio_select  = slot_index[QID_W-1:0];
-
-  always @(*) begin
-    read_value = {DATA_W{1'b0}};
-    case (addr_reg)
-      ADDR_ID:             read_value = ID_VALUE;
-      ADDR_SIZES:          read_value = sizes_word;
-      ADDR_LOSSLESS:       read_value = lossless_word;
-      ADDR_SHARED_SIZE:    read_value = shared_size_word;
-      ADDR_WD_CTRL:        read_value = wd_ctrl_word;
-      ADDR_WD_DETECT:      read_value = wd_detect_word;
-      ADDR_WD_RESTORE:     read_value = wd_restore_word;
-      ADDR_WD_TIMEBASE:    read_value = wd_timebase_word;
-      ADDR_COPY_RESERVE:   read_value = copy_reserve_word;
-      ADDR_COPY_XOFF:      read_value = copy_xoff_word;
-      ADDR_COPY_XON:       read_value = copy_xon_word;
-      ADDR_CAL_LEN:        read_value = cal_len_word;
-      ADDR_APPLY:          read_value = apply_word;
-      ADDR_MALFORMED:      read_value = malformed_count;
-      ADDR_LOSSLESS_DROPS: read_value = lossless_drops_count;
-      ADDR_COPY_DROPS:     read_value = copy_drops_count;
-      ADDR_CREDIT_OVF:     read_value = credit_ovf_word;
-      ADDR_SHARED_USED:    read_value = shared_used_word;
-      ADDR_FREE_CELLS:     read_value = free_cells_word;
-      default: begin
-        if (hit_profile) read_value = profile_word[{profile_index, profile_field}];
-        if (hit_prio_map) read_value = prio_map_word[prio_select];
-        if (hit_cal_slot) read_value = cal_slot_word[slot_index];
-        if (hit_pg_profile) read_value = pg_profile_word[port_select];
-        if (hit_g_quantum) read_value = g_quantum_word[group_select];
-        if (hit_q_quantum) read_value = q_quantum_word[queue_select];
-        if (hit_q_alpha) read_value = q_alpha_word[queue_select];
-        if (hit_q_mark) read_value = q_mark_word[queue_select];
-      end
-    endcase
-  end
+  // The two read values are zero outside their own addresses
+  assign read_value = config_value | event_value;
 
 endmodule

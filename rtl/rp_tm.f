@@ -31,5 +31,7 @@ rp_csr_counter.v
 rp_csr_queue.v
 rp_csr_ram.v
 rp_csr_count.v
+rp_csr_config.v
+rp_csr_events.v
 rp_csr.v
 rp_tm.v

@@ -4,6 +4,8 @@ rtl/rp_csr_counter.v
 rtl/rp_csr_queue.v
 rtl/rp_csr_ram.v
 rtl/rp_csr_count.v
+rtl/rp_csr_config.v
+rtl/rp_csr_events.v
 rtl/rp_csr.v
 -F dv/models/models.f
 dv/checkers/rp_csr_chk.sv
