@@ -146,8 +146,8 @@ module rp_csr #(
   wire [DATA_W-1:0] read_value;
   wire [DATA_W-1:0] count_value;
   wire              count_hit;
-  reg               addr_mapped;
-  reg               addr_read_only;
+  reg               addr_mapped_reg;
+  reg               addr_read_only_reg;
   wire              access_error;
   wire              write_ok;
 
@@ -155,7 +155,7 @@ module rp_csr #(
   assign bus_access = s_apb_psel & s_apb_penable & ~pready_reg;
   assign bus_write = bus_access & s_apb_pwrite;
   assign bus_read = bus_access & ~s_apb_pwrite;
-  assign access_error = ~addr_mapped | (s_apb_pwrite & addr_read_only) | ~setup_seen_reg;
+  assign access_error = ~addr_mapped_reg | (s_apb_pwrite & addr_read_only_reg) | ~setup_seen_reg;
   assign write_ok = bus_write & ~access_error;
   assign strobe_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -195,60 +195,92 @@ module rp_csr #(
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  wire       hit_profile;
-  wire       hit_prio_map;
-  wire       hit_cal_slot;
-  wire       hit_pg_profile;
-  wire       hit_g_quantum;
-  wire       hit_q_quantum;
-  wire       hit_q_alpha;
-  wire       hit_q_mark;
-  wire       hit_q_drops;
-  wire       hit_q_marks;
-  wire       hit_q_storms;
-  wire       hit_q_restores;
-  wire       hit_queue;
-  wire [5:0] slot_index;
-  wire [7:0] port_index;
-  wire [8:0] group_index;
-  wire [7:0] queue_index;
+  // The decode works on the setup-phase address and its flags are loaded
+  // with addr_reg, so the access cycle starts from flops. The reset values
+  // are the decode of address 0.
+  localparam HIT_W = 12;
 
-  assign slot_index = addr_reg[7:2];
-  assign port_index = addr_reg[9:2];
-  assign group_index = addr_reg[10:2];
-  assign queue_index = addr_reg[9:2];
+  wire [ADDR_W-1:0] setup_addr = {s_apb_paddr[ADDR_W-1:2], 2'b00};
+  wire [       5:0] slot_index = setup_addr[7:2];
+  wire [       7:0] port_index = setup_addr[9:2];
+  wire [       8:0] group_index = setup_addr[10:2];
+  wire [       7:0] queue_index = setup_addr[9:2];
+  wire              hit_queue = ({24'd0, queue_index} < NUM_QUEUES);
+  wire [ HIT_W-1:0] setup_hits;
+  reg               setup_mapped;
+  reg               setup_read_only;
 
-  assign hit_profile = (addr_reg[15:6] == BLOCK_PROFILE);
-  assign hit_prio_map = (addr_reg[15:8] == PAGE_PRIO_MAP) & ({26'd0, slot_index} < QUEUES_PER_PORT);
-  assign hit_cal_slot = (addr_reg[15:8] == PAGE_CAL_SLOT);
-  assign hit_pg_profile = (addr_reg[15:10] == BLOCK_PG_PROFILE) & ({24'd0, port_index} < NUM_PORTS);
-  assign hit_g_quantum = (addr_reg[15:11] == BLOCK_G_QUANTUM) & ({23'd0, group_index} < NUM_GROUPS);
-  assign hit_queue = ({24'd0, queue_index} < NUM_QUEUES);
-  assign hit_q_quantum = (addr_reg[15:10] == BLOCK_Q_QUANTUM) & hit_queue;
-  assign hit_q_alpha = (addr_reg[15:10] == BLOCK_Q_ALPHA) & hit_queue;
-  assign hit_q_mark = (addr_reg[15:10] == BLOCK_Q_MARK) & hit_queue;
-  assign hit_q_drops = (addr_reg[15:10] == BLOCK_Q_DROPS) & hit_queue;
-  assign hit_q_marks = (addr_reg[15:10] == BLOCK_Q_MARKS) & hit_queue;
-  assign hit_q_storms = (addr_reg[15:10] == BLOCK_Q_STORMS) & hit_queue;
-  assign hit_q_restores = (addr_reg[15:10] == BLOCK_Q_RESTORES) & hit_queue;
+  assign setup_hits = {
+    (setup_addr[15:6] == BLOCK_PROFILE),
+    (setup_addr[15:8] == PAGE_PRIO_MAP) & ({26'd0, slot_index} < QUEUES_PER_PORT),
+    (setup_addr[15:8] == PAGE_CAL_SLOT),
+    (setup_addr[15:10] == BLOCK_PG_PROFILE) & ({24'd0, port_index} < NUM_PORTS),
+    (setup_addr[15:11] == BLOCK_G_QUANTUM) & ({23'd0, group_index} < NUM_GROUPS),
+    (setup_addr[15:10] == BLOCK_Q_QUANTUM) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_ALPHA) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_MARK) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_DROPS) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_MARKS) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_STORMS) & hit_queue,
+    (setup_addr[15:10] == BLOCK_Q_RESTORES) & hit_queue
+  };
 
   always @(*) begin
-    addr_read_only = 1'b0;
-    case (addr_reg)
+    setup_read_only = 1'b0;
+    case (setup_addr)
       ADDR_ID, ADDR_SIZES, ADDR_SHARED_USED, ADDR_FREE_CELLS: begin
-        addr_mapped    = 1'b1;
-        addr_read_only = 1'b1;
+        setup_mapped    = 1'b1;
+        setup_read_only = 1'b1;
       end
       ADDR_LOSSLESS, ADDR_SHARED_SIZE, ADDR_WD_CTRL, ADDR_WD_DETECT, ADDR_WD_RESTORE,
       ADDR_WD_TIMEBASE, ADDR_COPY_RESERVE, ADDR_COPY_XOFF, ADDR_COPY_XON, ADDR_CAL_LEN,
       ADDR_APPLY, ADDR_MALFORMED, ADDR_LOSSLESS_DROPS, ADDR_COPY_DROPS, ADDR_CREDIT_OVF:
-      addr_mapped = 1'b1;
-      default:
-      addr_mapped = hit_profile | hit_prio_map | hit_cal_slot | hit_pg_profile | hit_g_quantum |
-          hit_q_quantum | hit_q_alpha | hit_q_mark | hit_q_drops | hit_q_marks | hit_q_storms |
-          hit_q_restores;
+      setup_mapped = 1'b1;
+      default: setup_mapped = |setup_hits;
     endcase
   end
+
+  reg [HIT_W-1:0] hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_reg            <= {HIT_W{1'b0}};
+      addr_mapped_reg    <= 1'b1;
+      addr_read_only_reg <= 1'b1;
+    end else if (bus_setup) begin
+      hit_reg            <= setup_hits;
+      addr_mapped_reg    <= setup_mapped;
+      addr_read_only_reg <= setup_read_only;
+    end
+  end
+
+  wire hit_profile;
+  wire hit_prio_map;
+  wire hit_cal_slot;
+  wire hit_pg_profile;
+  wire hit_g_quantum;
+  wire hit_q_quantum;
+  wire hit_q_alpha;
+  wire hit_q_mark;
+  wire hit_q_drops;
+  wire hit_q_marks;
+  wire hit_q_storms;
+  wire hit_q_restores;
+
+  assign {
+    hit_profile,
+    hit_prio_map,
+    hit_cal_slot,
+    hit_pg_profile,
+    hit_g_quantum,
+    hit_q_quantum,
+    hit_q_alpha,
+    hit_q_mark,
+    hit_q_drops,
+    hit_q_marks,
+    hit_q_storms,
+    hit_q_restores
+  } = hit_reg;
 
   // ==========================================================================
   // Configuration registers

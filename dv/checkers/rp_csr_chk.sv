@@ -4,12 +4,16 @@
 `include "rp_tm_defs.vh"
 
 module rp_csr_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic s_apb_psel,
-    input logic s_apb_penable,
-    input logic s_apb_pready,
-    input logic s_apb_pslverr
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_apb_psel,
+    input logic        s_apb_penable,
+    input logic        s_apb_pready,
+    input logic        s_apb_pslverr,
+    input logic [15:0] addr_reg,
+    input logic [11:0] hit_reg,
+    input logic        addr_mapped_reg,
+    input logic        addr_read_only_reg
 );
 
   localparam MAX_WAITS = 1;
@@ -48,6 +52,30 @@ module rp_csr_chk (
   else $error("rp_csr: PREADY during reset");
 
   // ==========================================================================
+  // Registered decode
+  // ==========================================================================
+  // The flags are a function of addr_reg, and the array blocks are disjoint.
+  a_decode_with_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      addr_reg
+  ) |-> $stable(
+      {hit_reg, addr_mapped_reg, addr_read_only_reg}
+  ))
+  else $error("rp_csr: decode flags changed without a new address");
+
+  a_decode_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_reg))
+  else $error("rp_csr: address decoded into two register blocks");
+
+  a_decode_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n) |hit_reg |-> addr_mapped_reg)
+  else $error("rp_csr: array hit on an unmapped address");
+
+  a_decode_array_writable :
+  assert property (@(posedge clk) disable iff (!rst_n) |hit_reg |-> !addr_read_only_reg)
+  else $error("rp_csr: array hit marked read-only");
+
+  // ==========================================================================
   // Master protocol
   // ==========================================================================
   a_setup_first :
@@ -66,12 +94,16 @@ module rp_csr_chk (
 endmodule
 
 bind rp_csr rp_csr_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .addr_reg          (addr_reg),
+    .hit_reg           (hit_reg),
+    .addr_mapped_reg   (addr_mapped_reg),
+    .addr_read_only_reg(addr_read_only_reg)
 );
 
 // ============================================================================
