@@ -72,7 +72,8 @@ held for the plan as written.
 
 The changes below altered the architecture after the first landing: the
 scheduler was pipelined for the clock, the per-queue counters moved into
-register files, and the copy unit and its pool were built. Each was worked
+register files, the copy unit and its pool were built, and the register decode
+and the dequeue read request were registered for the clock. Each was worked
 through with the cases below before it was taken.
 
 .. table:: Later change cases
@@ -98,4 +99,10 @@ through with the cases below before it was taken.
         RAM
    8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
         while the first copy of its packet is already appended                        a descriptor write is never refused
+   9    Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a,
+        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      top_registers,
+                                                                                                                                            rp_csr_chk
+   10   A link read is refused by a full write buffer after the arbiter     High      The read request passes a two-entry register slice    top_bank_conflict,
+        has chosen the next read, and the refused read changes on the                 that keeps order, and a context loads no second read  rp_deq_chk
+        channel or a response reaches the wrong context                               before its first is granted
    ===  ==================================================================  ========  ====================================================  ======================

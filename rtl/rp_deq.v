@@ -284,16 +284,17 @@ module rp_deq #(
   wire [NUM_CTX-1:0] rd_win;
   wire [  CTX_W-1:0] rd_win_index;
 
-  reg                req_valid_reg;
-  reg                req_copy_reg;
-  reg                req_succ_reg;
-  reg  [  CTX_W-1:0] req_ctx_reg;
-  reg  [ CELL_W-1:0] req_addr_reg;
-  reg  [   GQ_W-1:0] req_queue_reg;
+  wire               req_valid;
+  wire               req_copy;
+  wire               req_succ;
+  wire [  CTX_W-1:0] req_ctx;
+  wire [ CELL_W-1:0] req_addr;
+  wire [   GQ_W-1:0] req_queue;
+  wire               req_load_ready;
 
-  wire               req_grant = req_valid_reg & (req_copy_reg ? m_crd_ready : m_lrd_ready);
-  wire               req_free = ~req_valid_reg | req_grant;
-  wire               rd_load_fire = rd_win_valid & req_free;
+  wire               req_ready = req_copy ? m_crd_ready : m_lrd_ready;
+  wire               req_grant = req_valid & req_ready;
+  wire               rd_load_fire = rd_win_valid & req_load_ready;
 
   rp_deq_arb #(
       .N    (NUM_CTX),
@@ -349,29 +350,34 @@ module rp_deq #(
   // ==========================================================================
   // Read request
   // ==========================================================================
-  always @(posedge clk)
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else if (req_free) req_valid_reg <= rd_win_valid;
+  // The winner goes through a register slice with a registered ready, so the
+  // link and copy ready inputs only reach the slice and not the arbiter. The
+  // skid entry holds one more read while the output one is refused.
+  localparam REQ_W = 2 + CTX_W + CELL_W + GQ_W;
 
-  always @(posedge clk)
-    if (rd_load_fire) begin
-      req_copy_reg  <= win_copy;
-      req_succ_reg  <= win_succ;
-      req_ctx_reg   <= rd_win_index;
-      req_addr_reg  <= win_addr;
-      req_queue_reg <= win_queue;
-    end
+  rp_reg_slice #(
+      .WIDTH(REQ_W)
+  ) u_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rd_win_valid),
+      .s_ready(req_load_ready),
+      .s_data ({win_copy, win_succ, rd_win_index, win_addr, win_queue}),
+      .m_valid(req_valid),
+      .m_ready(req_ready),
+      .m_data ({req_copy, req_succ, req_ctx, req_addr, req_queue})
+  );
 
-  assign m_lrd_valid = req_valid_reg & ~req_copy_reg;
-  assign m_lrd_cell  = req_addr_reg;
-  assign m_crd_valid = req_valid_reg & req_copy_reg;
-  assign m_crd_copy  = req_addr_reg[COPY_W-1:0];
+  assign m_lrd_valid = req_valid & ~req_copy;
+  assign m_lrd_cell  = req_addr;
+  assign m_crd_valid = req_valid & req_copy;
+  assign m_crd_copy  = req_addr[COPY_W-1:0];
 
   generate
     for (p = 0; p < NUM_CTX; p = p + 1) begin : g_grant
       localparam [CTX_W-1:0] CTX = p;
 
-      assign rd_grant[p] = req_grant & (req_ctx_reg == CTX);
+      assign rd_grant[p] = req_grant & (req_ctx == CTX);
     end
   endgenerate
 
@@ -400,10 +406,10 @@ module rp_deq #(
 
   always @(posedge clk)
     if (req_grant) begin
-      tag1_copy_reg  <= req_copy_reg;
-      tag1_succ_reg  <= req_succ_reg;
-      tag1_ctx_reg   <= req_ctx_reg;
-      tag1_queue_reg <= req_queue_reg;
+      tag1_copy_reg  <= req_copy;
+      tag1_succ_reg  <= req_succ;
+      tag1_ctx_reg   <= req_ctx;
+      tag1_queue_reg <= req_queue;
     end
 
   always @(posedge clk)

@@ -54,7 +54,11 @@ module rp_deq_chk #(
     copy_done,
     rdec_push_ready,
     cpfree_valid,
-    out_copy
+    out_copy,
+    rd_load,
+    rd_grant,
+    rd_addr,
+    rd_copy
 );
 
   // The shared width list is included whole, so some entries go unused.
@@ -110,9 +114,14 @@ module rp_deq_chk #(
   input wire rdec_push_ready;
   input wire cpfree_valid;
   input wire out_copy;
+  input wire [2*NUM_PORTS-1:0] rd_load;
+  input wire [2*NUM_PORTS-1:0] rd_grant;
+  input wire [2*NUM_PORTS*CELL_W-1:0] rd_addr;
+  input wire [2*NUM_PORTS-1:0] rd_copy;
 
   localparam CREDIT_W = `RP_CREDIT_W;
   localparam [CREDIT_W-1:0] CREDIT_MAX = `RP_CREDITS_PER_PORT;
+  localparam NUM_CTX = 2 * NUM_PORTS;
 
   // ==========================================================================
   // Handshakes
@@ -158,6 +167,62 @@ module rp_deq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_crd_valid && m_crd_ready |-> ##2 m_crd_rsp_valid)
   else $error("copy read response missing");
+
+  // ==========================================================================
+  // Read request slice
+  // ==========================================================================
+  // A context has at most one read between its load and its grant, the slice
+  // holds at most two, and the granted read carries the address and kind that
+  // its context presented when it was loaded.
+  bit                read_waiting[NUM_CTX];
+  bit                read_is_copy[NUM_CTX];
+  logic [CELL_W-1:0] read_addr   [NUM_CTX];
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) read_waiting[c] = 0;
+    end else begin
+      automatic int waiting = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (rd_grant[c]) begin
+          assert (read_waiting[c])
+          else $error("read of context %0d granted but never loaded", c);
+          if (read_is_copy[c]) begin
+            assert (m_crd_valid && m_crd_copy == read_addr[c][COPY_W-1:0])
+            else
+              $error(
+                  "copy read of context %0d granted with copy %0d, loaded %0d",
+                  c,
+                  m_crd_copy,
+                  read_addr[c][COPY_W-1:0]
+              );
+          end else begin
+            assert (m_lrd_valid && m_lrd_cell == read_addr[c])
+            else
+              $error(
+                  "link read of context %0d granted with cell %0d, loaded %0d",
+                  c,
+                  m_lrd_cell,
+                  read_addr[c]
+              );
+          end
+          read_waiting[c] = 0;
+        end
+        if (rd_load[c]) begin
+          assert (!read_waiting[c])
+          else $error("second read of context %0d loaded before the first was granted", c);
+          read_waiting[c] = 1;
+          read_is_copy[c] = rd_copy[c];
+          read_addr[c]    = rd_addr[c*CELL_W+:CELL_W];
+        end
+        waiting += int'(read_waiting[c]);
+      end
+      assert (waiting <= 2)
+      else $error("%0d reads wait in the two-entry request slice", waiting);
+    end
+  end
+  /* verilator lint_on BLKSEQ */
 
   // ==========================================================================
   // Cells, frees and releases
