@@ -104,22 +104,28 @@ module rp_bufmgr_link #(
   // ==========================================================================
   // Write buffer state
   // ==========================================================================
-  reg [WB_DEPTH-1:0] wb_valid_reg;
-  reg [CELL_W-1:0] wb_cell_reg[0:WB_DEPTH-1];
-  reg [LINK_W-1:0] wb_data_reg[0:WB_DEPTH-1];
-
+  wire [WB_DEPTH-1:0] wb_valid;
+  wire [WB_DEPTH*BANK_W-1:0] wb_bank_flat;
+  wire [WB_DEPTH*LINK_W-1:0] wb_data_flat;
   wire [BANK_W-1:0] wb_bank[0:WB_DEPTH-1];
-  wire [WB_DEPTH-1:0] wb_free = ~wb_valid_reg;
+  wire [WB_DEPTH-1:0] wb_free = ~wb_valid;
 
   // Writers stop while fewer than two slots are free, because both writers
   // can be accepted in one cycle.
-  wire [         2:0] wb_count = {2'b00, wb_valid_reg[0]} + {2'b00, wb_valid_reg[1]}
-                               + {2'b00, wb_valid_reg[2]} + {2'b00, wb_valid_reg[3]};
+  wire [         2:0] wb_count = {2'b00, wb_valid[0]} + {2'b00, wb_valid[1]}
+                               + {2'b00, wb_valid[2]} + {2'b00, wb_valid[3]};
   wire wb_full = (wb_count > 3'd2);
 
   assign lw_ready    = ~wb_full;
   assign s_ltw_ready = ~wb_full;
   assign wb_used     = wb_count;
+
+  genvar s;
+  generate
+    for (s = 0; s < WB_DEPTH; s = s + 1) begin : g_slot_bank
+      assign wb_bank[s] = wb_bank_flat[s*BANK_W+:BANK_W];
+    end
+  endgenerate
 
   // ==========================================================================
   // Read arbitration
@@ -134,9 +140,9 @@ module rp_bufmgr_link #(
   wire wlk_urgent = s_wlk_valid & (wlk_wait_reg == WAIT_LIMIT);
 
   // Oldest valid slot, forced into its bank while the buffer is full
-  wire [BANK_W-1:0] force_bank = wb_valid_reg[0] ? wb_bank[0] :
-                                 wb_valid_reg[1] ? wb_bank[1] :
-                                 wb_valid_reg[2] ? wb_bank[2] : wb_bank[3];
+  wire [BANK_W-1:0] force_bank = wb_valid[0] ? wb_bank[0] :
+                                 wb_valid[1] ? wb_bank[1] :
+                                 wb_valid[2] ? wb_bank[2] : wb_bank[3];
   wire force_on = wb_full;
 
   wire lrd_blocked = (force_on & (force_bank == lrd_bank)) | (wlk_urgent & (wlk_bank == lrd_bank));
@@ -160,8 +166,6 @@ module rp_bufmgr_link #(
   // ==========================================================================
   // Write buffer fill
   // ==========================================================================
-  // A write to an address already buffered overwrites that slot. Each address
-  // is then held at most once, and a read matches at most one slot.
   wire lw_take = lw_valid & ~wb_full;
   wire ltw_take = s_ltw_valid & ~wb_full;
   wire [LINK_W-1:0] lw_data = {{(LINK_W - CELL_W) {1'b0}}, lw_next};
@@ -182,63 +186,18 @@ module rp_bufmgr_link #(
   wire [WB_DEPTH-1:0] ltw_slot = (|ltw_match) ? ltw_match : high_free;
 
   // ==========================================================================
-  // Write buffer slots
+  // Bank access
   // ==========================================================================
+  // Per bank the order is the urgent walker, a forced write, lrd, lpf, the
+  // walker, then a plain drain.
   wire [BANKS-1:0] rd_busy;
-  wire [WB_DEPTH-1:0] drain_first;
-  wire [WB_DEPTH-1:0] drain;
-  wire [BANKS-1:0] slot_bank_hot[0:WB_DEPTH-1];
-  wire [LINK_W-1:0] bank_rdata[0:BANKS-1];
+  wire [BANKS-1:0] wr_want;
+  wire [BANKS*INDEX_W-1:0] wr_index;
+  wire [BANKS*LINK_W-1:0] wr_data;
+  wire [BANKS*LINK_W-1:0] bank_rdata_flat;
 
-  genvar b, s;
+  genvar b;
   generate
-    for (s = 0; s < WB_DEPTH; s = s + 1) begin : g_slot
-      assign wb_bank[s]       = wb_cell_reg[s][BANK_W-1:0];
-      assign slot_bank_hot[s] = {{(BANKS - 1) {1'b0}}, 1'b1} << wb_bank[s];
-      assign lw_match[s]      = wb_valid_reg[s] & (wb_cell_reg[s] == lw_cell);
-      assign ltw_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_ltw_cell);
-      assign lrd_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_lrd_cell);
-      assign lpf_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_lpf_cell);
-      assign wlk_match[s]     = wb_valid_reg[s] & (wb_cell_reg[s] == s_wlk_cell);
-
-      // Only the oldest slot of a bank drains, one per bank per cycle.
-      wire older_same_bank;
-      if (s == 0) begin : g_first
-        assign older_same_bank = 1'b0;
-      end else begin : g_later
-        wire [s-1:0] older;
-        genvar o;
-        for (o = 0; o < s; o = o + 1) begin : g_older
-          assign older[o] = wb_valid_reg[o] & (wb_bank[o] == wb_bank[s]);
-        end
-        assign older_same_bank = |older;
-      end
-
-      assign drain_first[s] = wb_valid_reg[s] & ~older_same_bank;
-      assign drain[s]       = drain_first[s] & ~(|(slot_bank_hot[s] & rd_busy));
-
-      wire set_lw = lw_take & lw_slot[s];
-      wire set_ltw = ltw_take & ltw_slot[s];
-
-      // A fresh write wins over a drain of the same slot in the same cycle.
-      always @(posedge clk)
-        if (!rst_n) wb_valid_reg[s] <= 1'b0;
-        else if (set_lw | set_ltw | drain[s]) wb_valid_reg[s] <= set_lw | set_ltw;
-
-      always @(posedge clk)
-        if (set_lw | set_ltw) begin
-          wb_cell_reg[s] <= set_lw ? lw_cell : s_ltw_cell;
-          wb_data_reg[s] <= set_lw ? lw_data : s_ltw_qd;
-        end
-    end
-
-    // ========================================================================
-    // Bank access
-    // ========================================================================
-    // Each bank takes its write from the buffer registers alone, to keep the
-    // read requests only a bank decode and a short priority from the macro
-    // pins. Per bank the order is the urgent walker, a forced write, lrd,
-    // lpf, the walker, then a plain drain.
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = b;
 
@@ -253,41 +212,49 @@ module rp_bufmgr_link #(
       wire wlk_win = wlk_want & (wlk_urgent | ~(force_here | lrd_want | lpf_want));
       assign rd_busy[b] = lrd_win | lpf_win | wlk_win;
 
-      // Oldest buffered write of this bank
-      wire [WB_DEPTH-1:0] wr_slot;
-      genvar d;
-      for (d = 0; d < WB_DEPTH; d = d + 1) begin : g_drain
-        assign wr_slot[d] = drain_first[d] & slot_bank_hot[d][b];
-      end
-
-      wire wr_want = |wr_slot;
-      wire [INDEX_W-1:0] wr_index = ({INDEX_W{wr_slot[0]}} & wb_cell_reg[0][CELL_W-1:BANK_W])
-                                  | ({INDEX_W{wr_slot[1]}} & wb_cell_reg[1][CELL_W-1:BANK_W])
-                                  | ({INDEX_W{wr_slot[2]}} & wb_cell_reg[2][CELL_W-1:BANK_W])
-                                  | ({INDEX_W{wr_slot[3]}} & wb_cell_reg[3][CELL_W-1:BANK_W]);
-      wire [ LINK_W-1:0] wr_data = ({LINK_W{wr_slot[0]}} & wb_data_reg[0])
-                                 | ({LINK_W{wr_slot[1]}} & wb_data_reg[1])
-                                 | ({LINK_W{wr_slot[2]}} & wb_data_reg[2])
-                                 | ({LINK_W{wr_slot[3]}} & wb_data_reg[3]);
-
       wire [INDEX_W-1:0] addr = ({INDEX_W{lrd_win}} & s_lrd_cell[CELL_W-1:BANK_W])
                               | ({INDEX_W{lpf_win}} & s_lpf_cell[CELL_W-1:BANK_W])
                               | ({INDEX_W{wlk_win}} & s_wlk_cell[CELL_W-1:BANK_W])
-                              | ({INDEX_W{~rd_busy[b]}} & wr_index);
+                              | ({INDEX_W{~rd_busy[b]}} & wr_index[b*INDEX_W+:INDEX_W]);
 
       rp_ram_sp #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(LINK_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (rd_busy[b] | wr_want),
-          .we   (~rd_busy[b] & wr_want),
+          .ce   (rd_busy[b] | wr_want[b]),
+          .we   (~rd_busy[b] & wr_want[b]),
           .addr (addr),
-          .wdata(wr_data),
-          .rdata(bank_rdata[b])
+          .wdata(wr_data[b*LINK_W+:LINK_W]),
+          .rdata(bank_rdata_flat[b*LINK_W+:LINK_W])
       );
     end
   endgenerate
+
+  rp_wbuf #(
+      .ADDR_W (CELL_W),
+      .DATA_W (LINK_W),
+      .BANK_W (BANK_W),
+      .WRITERS(2),
+      .READERS(READERS)
+  ) u_wbuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_take         ({ltw_take, lw_take}),
+      .wr_slot         ({ltw_slot, lw_slot}),
+      .wr_addr         ({s_ltw_cell, lw_cell}),
+      .wr_data         ({s_ltw_qd, lw_data}),
+      .wr_match        ({ltw_match, lw_match}),
+      .rd_addr         ({s_wlk_cell, s_lpf_cell, s_lrd_cell}),
+      .rd_match        ({wlk_match, lpf_match, lrd_match}),
+      .bank_read       (rd_busy),
+      .bank_write      (wr_want),
+      .bank_write_index(wr_index),
+      .bank_write_data (wr_data),
+      .slot_valid      (wb_valid),
+      .slot_bank       (wb_bank_flat),
+      .slot_data       (wb_data_flat)
+  );
 
   // ==========================================================================
   // Read responses
@@ -297,20 +264,6 @@ module rp_bufmgr_link #(
   wire [WB_DEPTH-1:0] rd_match[0:READERS-1];
   wire [LINK_W-1:0] rsp_data[0:READERS-1];
   wire [READERS-1:0] rsp_valid;
-
-  wire [WB_DEPTH*LINK_W-1:0] wb_data_flat = {
-    wb_data_reg[3], wb_data_reg[2], wb_data_reg[1], wb_data_reg[0]
-  };
-  wire [BANKS*LINK_W-1:0] bank_rdata_flat = {
-    bank_rdata[7],
-    bank_rdata[6],
-    bank_rdata[5],
-    bank_rdata[4],
-    bank_rdata[3],
-    bank_rdata[2],
-    bank_rdata[1],
-    bank_rdata[0]
-  };
 
   assign rd_bank[RD_LRD]  = lrd_bank;
   assign rd_bank[RD_LPF]  = lpf_bank;

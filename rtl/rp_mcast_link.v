@@ -59,7 +59,6 @@ module rp_mcast_link #(
   output wire s_pf_rsp_valid;
   output wire [QD_W-1:0] s_pf_rsp_qd;
 
-
   // ==========================================================================
   // Parameters
   // ==========================================================================
@@ -74,13 +73,14 @@ module rp_mcast_link #(
   // ==========================================================================
   // Write buffer state
   // ==========================================================================
-  reg  [WB_DEPTH-1:0] wb_valid_reg;
-  reg  [  COPY_W-1:0] wb_copy_reg             [0:WB_DEPTH-1];
-  reg  [    QD_W-1:0] wb_data_reg             [0:WB_DEPTH-1];
-
-  wire [  BANK_W-1:0] wb_bank                 [0:WB_DEPTH-1];
-  wire [WB_DEPTH-1:0] wb_free = ~wb_valid_reg;
-  wire                wb_full = &wb_valid_reg;
+  wire [WB_DEPTH-1:0] wb_valid;
+  // Only slot 0 is forced into its bank, so the other bank fields go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WB_DEPTH*BANK_W-1:0] wb_bank_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WB_DEPTH*QD_W-1:0] wb_data_flat;
+  wire [WB_DEPTH-1:0] wb_free = ~wb_valid;
+  wire wb_full = &wb_valid;
 
   assign s_wr_ready = 1'b1;
 
@@ -93,7 +93,7 @@ module rp_mcast_link #(
 
   wire [BANK_W-1:0] ent_bank = s_ent_copy[BANK_W-1:0];
   wire [BANK_W-1:0] pf_bank = s_pf_copy[BANK_W-1:0];
-  wire [BANK_W-1:0] force_bank = wb_bank[0];
+  wire [BANK_W-1:0] force_bank = wb_bank_flat[BANK_W-1:0];
 
   wire              ent_forced = wb_full & (force_bank == ent_bank);
   wire              pf_forced = wb_full & (force_bank == pf_bank);
@@ -112,10 +112,8 @@ module rp_mcast_link #(
   // ==========================================================================
   // Write buffer fill
   // ==========================================================================
-  // A write to an address already buffered overwrites that slot, so every
-  // address is held once and slots of one bank drain in any order. A full
-  // buffer always drains slot 0, and the new write takes that slot, so no
-  // write waits.
+  // A full buffer always drains slot 0, and the new write takes that slot, so
+  // no write waits.
   wire wr_take = s_wr_valid;
 
   wire [WB_DEPTH-1:0] wr_match;
@@ -126,56 +124,16 @@ module rp_mcast_link #(
   wire [WB_DEPTH-1:0] wr_slot = (|wr_match) ? wr_match : wb_full ? full_slot : low_free;
 
   // ==========================================================================
-  // Write buffer slots
+  // Banks
   // ==========================================================================
   wire [BANKS-1:0] rd_busy;
-  wire [WB_DEPTH-1:0] first_of_bank;
-  wire [WB_DEPTH-1:0] drain;
-  wire [BANKS-1:0] slot_bank_hot[0:WB_DEPTH-1];
-  wire [QD_W-1:0] bank_rdata[0:BANKS-1];
+  wire [BANKS-1:0] wr_want;
+  wire [BANKS*INDEX_W-1:0] wr_index;
+  wire [BANKS*QD_W-1:0] wr_data;
+  wire [BANKS*QD_W-1:0] bank_rdata_flat;
 
-  genvar b, s;
+  genvar b;
   generate
-    for (s = 0; s < WB_DEPTH; s = s + 1) begin : g_slot
-      assign wb_bank[s]       = wb_copy_reg[s][BANK_W-1:0];
-      assign slot_bank_hot[s] = {{(BANKS - 1) {1'b0}}, 1'b1} << wb_bank[s];
-      assign wr_match[s]      = wb_valid_reg[s] & (wb_copy_reg[s] == s_wr_copy);
-      assign ent_match[s]     = wb_valid_reg[s] & (wb_copy_reg[s] == s_ent_copy);
-      assign pf_match[s]      = wb_valid_reg[s] & (wb_copy_reg[s] == s_pf_copy);
-
-      // Lowest slot of its bank
-      wire lower_same_bank;
-      if (s == 0) begin : g_first
-        assign lower_same_bank = 1'b0;
-      end else begin : g_later
-        wire [s-1:0] lower;
-        genvar o;
-        for (o = 0; o < s; o = o + 1) begin : g_lower
-          assign lower[o] = wb_valid_reg[o] & (wb_bank[o] == wb_bank[s]);
-        end
-        assign lower_same_bank = |lower;
-      end
-
-      assign first_of_bank[s] = wb_valid_reg[s] & ~lower_same_bank;
-      assign drain[s] = first_of_bank[s] & ~(|(slot_bank_hot[s] & rd_busy));
-
-      wire set_wr = wr_take & wr_slot[s];
-
-      // A fresh write wins over a drain of the same slot.
-      always @(posedge clk)
-        if (!rst_n) wb_valid_reg[s] <= 1'b0;
-        else if (set_wr | drain[s]) wb_valid_reg[s] <= set_wr;
-
-      always @(posedge clk)
-        if (set_wr) begin
-          wb_copy_reg[s] <= s_wr_copy;
-          wb_data_reg[s] <= s_wr_qd;
-        end
-    end
-
-    // ========================================================================
-    // Banks
-    // ========================================================================
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = b;
 
@@ -183,28 +141,10 @@ module rp_mcast_link #(
       wire pf_here = pf_go & (pf_bank == BANK);
       assign rd_busy[b] = ent_here | pf_here;
 
-      // The candidate write comes from the buffer registers alone, so a read
-      // only selects between it and the read address.
-      wire [WB_DEPTH-1:0] wr_here;
-      genvar d;
-      for (d = 0; d < WB_DEPTH; d = d + 1) begin : g_drain
-        assign wr_here[d] = first_of_bank[d] & slot_bank_hot[d][b];
-      end
-
-      wire wr_want = |wr_here;
-      wire wr_go = wr_want & ~rd_busy[b];
-      wire [INDEX_W-1:0] wr_index = ({INDEX_W{wr_here[0]}} & wb_copy_reg[0][COPY_W-1:BANK_W])
-                                  | ({INDEX_W{wr_here[1]}} & wb_copy_reg[1][COPY_W-1:BANK_W])
-                                  | ({INDEX_W{wr_here[2]}} & wb_copy_reg[2][COPY_W-1:BANK_W])
-                                  | ({INDEX_W{wr_here[3]}} & wb_copy_reg[3][COPY_W-1:BANK_W]);
-      wire [   QD_W-1:0] wr_data = ({QD_W{wr_here[0]}} & wb_data_reg[0])
-                                 | ({QD_W{wr_here[1]}} & wb_data_reg[1])
-                                 | ({QD_W{wr_here[2]}} & wb_data_reg[2])
-                                 | ({QD_W{wr_here[3]}} & wb_data_reg[3]);
-
+      wire wr_go = wr_want[b] & ~rd_busy[b];
       wire [INDEX_W-1:0] addr = ({INDEX_W{ent_here}} & s_ent_copy[COPY_W-1:BANK_W])
                               | ({INDEX_W{pf_here}} & s_pf_copy[COPY_W-1:BANK_W])
-                              | ({INDEX_W{~rd_busy[b]}} & wr_index);
+                              | ({INDEX_W{~rd_busy[b]}} & wr_index[b*INDEX_W+:INDEX_W]);
 
       rp_ram_sp #(
           .DEPTH(BANK_DEPTH),
@@ -214,22 +154,40 @@ module rp_mcast_link #(
           .ce   (rd_busy[b] | wr_go),
           .we   (wr_go),
           .addr (addr),
-          .wdata(wr_data),
-          .rdata(bank_rdata[b])
+          .wdata(wr_data[b*QD_W+:QD_W]),
+          .rdata(bank_rdata_flat[b*QD_W+:QD_W])
       );
     end
   endgenerate
 
+  rp_wbuf #(
+      .ADDR_W (COPY_W),
+      .DATA_W (QD_W),
+      .BANK_W (BANK_W),
+      .WRITERS(1),
+      .READERS(2)
+  ) u_wbuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_take         (wr_take),
+      .wr_slot         (wr_slot),
+      .wr_addr         (s_wr_copy),
+      .wr_data         (s_wr_qd),
+      .wr_match        (wr_match),
+      .rd_addr         ({s_pf_copy, s_ent_copy}),
+      .rd_match        ({pf_match, ent_match}),
+      .bank_read       (rd_busy),
+      .bank_write      (wr_want),
+      .bank_write_index(wr_index),
+      .bank_write_data (wr_data),
+      .slot_valid      (wb_valid),
+      .slot_bank       (wb_bank_flat),
+      .slot_data       (wb_data_flat)
+  );
+
   // ==========================================================================
   // Read responses
   // ==========================================================================
-  wire [WB_DEPTH*QD_W-1:0] wb_data_flat = {
-    wb_data_reg[3], wb_data_reg[2], wb_data_reg[1], wb_data_reg[0]
-  };
-  wire [BANKS*QD_W-1:0] bank_rdata_flat = {
-    bank_rdata[3], bank_rdata[2], bank_rdata[1], bank_rdata[0]
-  };
-
   rp_bank_read #(
       .WIDTH   (QD_W),
       .BANK_W  (BANK_W),

@@ -4,6 +4,7 @@ rp_fifo.v
 rp_reg_slice.v
 rp_free_cache.v
 rp_bank_read.v
+rp_wbuf.v
 rp_admit_rel.v
 rp_admit.v
 rp_bufmgr_grant.v

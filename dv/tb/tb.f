@@ -4,6 +4,7 @@
 -F dv/models/models.f
 dv/checkers/rp_admit_chk.sv
 dv/checkers/rp_bufmgr_chk.sv
+dv/checkers/rp_wbuf_chk.sv
 dv/checkers/rp_mcast_chk.sv
 dv/checkers/rp_qmgr_chk.sv
 dv/checkers/rp_deq_chk.sv

@@ -4,6 +4,7 @@ rtl/rp_fifo.v
 rtl/rp_reg_slice.v
 rtl/rp_free_cache.v
 rtl/rp_bank_read.v
+rtl/rp_wbuf.v
 rtl/rp_bufmgr_freelist.v
 rtl/rp_bufmgr_link.v
 rtl/rp_bufmgr_desc.v
@@ -12,4 +13,5 @@ rtl/rp_bufmgr_walker.v
 rtl/rp_bufmgr.v
 -F dv/models/models.f
 dv/checkers/rp_bufmgr_chk.sv
+dv/checkers/rp_wbuf_chk.sv
 dv/unit/bufmgr/tb_bufmgr.sv
