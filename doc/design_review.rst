@@ -102,7 +102,7 @@ through with the cases below before it was taken.
    9    Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a,
         access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      top_registers,
                                                                                                                                             rp_csr_chk
-   10   A link read is refused by a full write buffer after the arbiter     High      The read request passes a two-entry register slice    top_bank_conflict,
-        has chosen the next read, and the refused read changes on the                 that keeps order, and a context loads no second read  rp_deq_chk
-        channel or a response reaches the wrong context                               before its first is granted
+   10   A link or copy read is refused after the arbiter has chosen the     High      The read request passes a two-entry register slice    top_mc_copy_rate,
+        next read, and the refused read changes on the channel or a                   that keeps order, and a context loads no second read  top_mc_random_1,
+        response reaches the wrong context                                            before its first is granted                           rp_deq_chk
    ===  ==================================================================  ========  ====================================================  ======================
