@@ -70,11 +70,11 @@ held for the plan as written.
 3 Review of Later Changes
 =========================
 
-The changes below altered the architecture after the first landing: the
-scheduler was pipelined for the clock, the per-queue counters moved into
-register files, the copy unit and its pool were built, and the calendar search
-gained a registered candidate stage. Each was worked
-through with the cases below before it was taken.
+The changes below altered the architecture after the first landing. They
+pipelined the scheduler, the admission counters, the watchdog visit and the
+register decode for the clock, moved the per-queue counters into register
+files, and built the copy unit and its pool. Each was worked through with the
+cases below before it was taken.
 
 .. table:: Later change cases
 
@@ -108,4 +108,10 @@ through with the cases below before it was taken.
    10   Stage 2 selects the granted step from the registered steps of       High      The grant register and the steps load together on     rp_sched_chk,
         every port, and a grant left from an earlier evaluation selects               every evaluation, and stage 3 takes stage 2 only in   top_fairness,
         a stale step                                                                  the cycle after one                                   top_quantum_rewrite
+   11   Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a,
+        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      top_registers,
+                                                                                                                                            rp_csr_chk
+   12   A link or copy read is refused after the arbiter has chosen the     High      The read request passes a two-entry register slice    top_mc_copy_rate,
+        next read, and the refused read changes on the channel or a                   that keeps order, and a context loads no second read  top_mc_random_1,
+        response reaches the wrong context                                            before its first is granted                           rp_deq_chk
    ===  ==================================================================  ========  ====================================================  ======================

@@ -4,6 +4,7 @@ rp_fifo.v
 rp_reg_slice.v
 rp_free_cache.v
 rp_bank_read.v
+rp_wbuf.v
 rp_admit_rel.v
 rp_admit.v
 rp_bufmgr_grant.v
@@ -30,5 +31,7 @@ rp_csr_counter.v
 rp_csr_queue.v
 rp_csr_ram.v
 rp_csr_count.v
+rp_csr_config.v
+rp_csr_events.v
 rp_csr.v
 rp_tm.v
