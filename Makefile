@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, elaboration, synthesis and mutants
+# Makefile : lint, tests, formal, elaboration, synthesis and mutants
 # ============================================================================
 
 include tools/tools.mk
@@ -39,8 +39,8 @@ MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth synth-units \
-        check-tools clean
+.PHONY: lint format-check format test test-verilator mutants tb-verilator formal elab synth \
+        synth-units check-tools clean
 
 # ============================================================================
 # Lint
@@ -95,6 +95,15 @@ tb-verilator:
 	@mkdir -p $(BUILD_DIR)/tb-verilator
 	@$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-flags '$(VERILATOR_FLAGS)' \
 	  --only vl_top_smoke vl_top_b_smoke --logs $(BUILD_DIR)/tb-verilator --jobs 2
+
+# ============================================================================
+# Formal proofs on the formal build (TASKS, or every task of the proof file)
+# ============================================================================
+TASKS           ?=
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@$(PYTHON) dv/formal/run_formal.py --work $(BUILD_DIR)/formal --jobs $(JOBS) $(TASKS)
 
 # ============================================================================
 # Elaboration and synthesis
