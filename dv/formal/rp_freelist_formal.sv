@@ -49,12 +49,12 @@ module rp_freelist_formal #(
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
-      a_take_valid : assert (!alloc_take || alloc_valid);
-      a_grant_free : assert (!alloc_take || !held_reg[alloc_cell]);
-      a_release0_held : assert (!rel0_valid || held_reg[rel0_cell]);
-      a_release1_held : assert (!rel1_valid || held_reg[rel1_cell]);
-      a_release_pair : assert (!(rel0_valid && rel1_valid) || rel0_cell != rel1_cell);
-      a_count : assert (free_count + held_count == NUM_CELLS);
+      a_cell_take_valid : assert (!alloc_take || alloc_valid);
+      a_cell_grant_free : assert (!alloc_take || !held_reg[alloc_cell]);
+      a_cell_release0_held : assert (!rel0_valid || held_reg[rel0_cell]);
+      a_cell_release1_held : assert (!rel1_valid || held_reg[rel1_cell]);
+      a_cell_release_pair : assert (!(rel0_valid && rel1_valid) || rel0_cell != rel1_cell);
+      a_cell_count : assert (free_count + held_count == NUM_CELLS);
     end
   end
 

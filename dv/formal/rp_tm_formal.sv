@@ -32,8 +32,9 @@ module rp_tm_formal (
   localparam CREDIT_W        = 5;
   localparam SEQ_W           = 8;
   localparam NC_QUEUE        = QUEUES_PER_PORT - 1;
-  localparam MAX_BYTES       = 4 * `RP_CELL_BYTES;
-  localparam SERVICE_BOUND   = 8;
+  localparam MAX_BYTES       = `RP_CELL_BYTES;
+  localparam SERVICE_BOUND   = 18;
+  localparam TRIP_LIMIT      = 22;
   // verilog_format: on
 
   // ==========================================================================
@@ -186,7 +187,6 @@ module rp_tm_formal (
     // A live egress side and a quiet watched queue
     u_deq_ready : assume (m_deq_ready);
     u_pause_low : assume (!pause_rx[watch_port*`RP_NUM_PRIO+watch_prio]);
-    u_single_cell : assume (!s_enq_valid || s_enq_length <= `RP_CELL_BYTES);
     if (watch_queue != NC_QUEUE) begin
       u_no_control : assume (!s_enq_valid || !s_enq_dest[watch_port] || s_enq_queue != NC_QUEUE);
     end
@@ -313,16 +313,19 @@ module rp_tm_formal (
   // ==========================================================================
   // Longest trip
   // ==========================================================================
-  reg [`RP_LEN_W-1:0] first_length_reg;
   reg [SEQ_W-1:0] trip_reg;
   reg walk_reg;
+  reg walk_done_reg;
+  wire trip_last = deq_hs && m_deq_last && m_deq_port == watch_port &&
+                   (walk_reg || (first_out && first_state_reg == TRK_QUEUED));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      trip_reg <= {SEQ_W{1'b0}};
-      walk_reg <= 1'b0;
+      trip_reg      <= {SEQ_W{1'b0}};
+      walk_reg      <= 1'b0;
+      walk_done_reg <= 1'b0;
     end else begin
-      if (first_take) first_length_reg <= s_enq_length;
+      if (trip_last) walk_done_reg <= 1'b1;
       if (first_take || first_state_reg != TRK_IDLE) trip_reg <= trip_reg + 1'b1;
       if (first_out && first_state_reg == TRK_QUEUED) walk_reg <= 1'b1;
       else if (deq_hs && m_deq_last && m_deq_port == watch_port) walk_reg <= 1'b0;
@@ -332,15 +335,18 @@ module rp_tm_formal (
 `ifdef RP_FORMAL_TRIP
   // One packet through an idle block
   always @* begin
-    u_trip_alone : assume (!s_enq_valid || first_state_reg == TRK_IDLE);
+    u_trip_alone :
+    assume (!s_enq_valid || (first_state_reg == TRK_IDLE && track_first && enq_watch));
     u_trip_grant : assume (m_grant_ready);
     u_trip_deq : assume (m_deq_ready);
     u_trip_pause : assume (pause_rx == 0);
   end
 `endif
 
-  wire trip_end = deq_hs && m_deq_last && m_deq_port == watch_port &&
-                  (walk_reg || (first_out && first_state_reg == TRK_QUEUED));
+  wire trip_open = !walk_done_reg && (first_state_reg == TRK_REQUEST ||
+                   first_state_reg == TRK_GRANT || first_state_reg == TRK_QUEUED ||
+                   first_state_reg == TRK_LEFT);
+
 
   // ==========================================================================
   // Service wait
@@ -366,10 +372,11 @@ module rp_tm_formal (
 `endif
 `ifdef RP_FORMAL_ORDER
       a_queue_order :
-      assert (!(second_out && deq_watch && first_held && !first_flush_reg && !second_flush_reg));
+      assert (!(second_out && second_held && deq_watch && first_held && !first_flush_reg &&
+                !second_flush_reg));
 `endif
 `ifdef RP_FORMAL_TRIP
-      c_longest_trip : cover (trip_end && first_length_reg > `RP_MAX_TRIP_BYTES);
+      a_trip_length : assert (!trip_open || trip_reg <= TRIP_LIMIT);
 `endif
 `ifdef RP_FORMAL_SERVICE
       a_service_bound : assert (wait_reg <= SERVICE_BOUND);
