@@ -11,6 +11,7 @@ dv/checkers/rp_sched_chk.sv
 dv/checkers/rp_pfcwd_chk.sv
 dv/checkers/rp_csr_chk.sv
 dv/checkers/rp_tm_chk.sv
+dv/checkers/rp_tm_prop_chk.sv
 dv/tlm/rp_tm_model_pkg.sv
 dv/tb/rp_tb_pkg.sv
 dv/tb/rp_tb_regs_pkg.sv
