@@ -523,3 +523,185 @@ The clock period is 2.6 ns. At the slow ASAP7 corner a 32-bit add takes
 RAM read data is registered before any long path. There is no loop that
 searches a RAM, no divide on signals and no one-at-a-time state machine on a
 throughput path.
+
+12 Formal Verification
+======================
+
+12.1 Harness
+------------
+
+The proofs run on the formal build (4 ports, 2 queues per port, 1 class
+group, 32 cells, 8 copy entries), in which the RAM wrapper maps every array to
+flops. The harness ``rp_tm_formal`` in ``dv/formal`` instantiates ``rp_tm``
+with those parameters and drives every input from the solver, within the
+assumptions of section 12.2. It reads two internal signals of ``rp_tm``,
+``q_dropmode`` and ``cfg_prio_map``. The cell property is stated by a checker
+bound into ``rp_bufmgr_freelist`` that reads only the ports of that unit.
+
+Packets are followed by two trackers. The solver picks one queue (``watch_port``
+and ``watch_queue``) in the reset cycle, and a tracker takes a well-formed
+unicast request to that queue when the solver raises ``track_first`` or
+``track_second`` at its handshake. A tracker matches the request to its grant
+beats by counting requests and first beats, since ``m_grant`` answers in
+request order, and then knows the packet by its first cell. A packet whose
+queue is in drop mode at any time between its request and its first cell on
+``m_deq`` may be flushed, so the loss and order checks leave it out.
+
+12.2 Environment
+----------------
+
+Every proof makes the assumptions below.
+
+1. ``rst_n`` is low in the first cycle and high afterwards.
+2. The APB port is quiet (``s_apb_psel`` and ``s_apb_penable`` low), so every
+   register keeps its reset value for the formal build (section 8.2 of the
+   Rockport-TM Interface).
+3. A request on ``s_enq`` that is not accepted is offered again in the next
+   cycle with the same fields.
+4. A request is at most 256 bytes, one cell. Its other fields are free, so
+   malformed and multicast requests occur. A longer packet needs a deeper
+   proof than the run time allows (section 12.4).
+5. ``credit_return`` of a port is high only while the MAC owes the port a
+   credit, that is, while more cells have left on ``m_deq`` for it than
+   credits have come back.
+6. ``m_grant_ready``, ``m_deq_ready`` and ``pause_rx`` are free in every
+   cycle.
+
+The service proof adds the assumptions below.
+
+1. ``m_deq_ready`` is always high, and ``credit_return`` of a port is high in
+   every cycle in which a credit is owed.
+2. The ``pause_rx`` bit of the watched queue's port and priority is low.
+3. If the watched queue is a DRR queue, no request names the network-control
+   queue of its port, because strict priority could hold the queue back for as
+   long as control packets arrive.
+
+The trip proof of section 12.4 assumes instead that the tracked request is the
+only request, that ``m_grant_ready`` and ``m_deq_ready`` are always high, and
+that ``pause_rx`` is low.
+
+12.3 Properties
+---------------
+
+The properties are stated in the harness as immediate assertions. The
+``safety`` task of ``dv/formal/rp_tm.sby`` checks the first three together,
+and the other tasks one each.
+
+.. table:: Formal properties
+
+   ========  ==================================================================
+   Property  Assertions
+   ========  ==================================================================
+   cells     A cell is taken only from a non-empty free list and only while
+             not held, and released only while held. The two release ports
+             never release one cell in one cycle. The free count plus the
+             held cells equals 32. A cell is held from its grant by the free
+             list to its release, so the held cells are those linked or in
+             flight.
+   packet    The tracked packet leaves on ``m_deq`` only after its last grant,
+             on its own port and queue, and only once. Its cell is not granted
+             again before it leaves, unless it may have been flushed.
+   order     The second tracked packet of the watched queue does not leave
+             while the first is held and neither may have been flushed.
+   service   The watched queue sends a first cell on ``m_deq`` within 18
+             cycles of the tracked packet's last grant, and within 18 cycles of
+             each of its later first cells while the tracked packet waits
+             (section 12.5).
+   dropmode  For every queue in drop mode, ``xoff_tx`` of its port and
+             priority is low.
+   trip      The tracked packet, alone in the block, has left on ``m_deq``
+             within 22 cycles of its request (section 12.4).
+   ========  ==================================================================
+
+Every property except the trip is also written as a concurrent assertion,
+which the simulator runs in every top-level test. The cell, packet, order and
+service forms are in ``dv/checkers/rp_tm_prop_chk.sv``, and the drop-mode form
+is ``a_dropmode_no_xoff`` in ``dv/checkers/rp_tm_chk.sv``. In simulation the
+packet and order checks cover every packet, multicast copies included, and the
+loss check covers every unicast packet. The service check counts the wait of a
+queue only in cycles that meet the service assumptions (section 12.5).
+
+12.4 Depth
+----------
+
+A bounded proof checks every trace up to its depth, so the depth must hold a
+packet's whole trip, from its request to its last cell on ``m_deq``. The trip
+task proves that a packet alone in the block has left within 22 cycles of its
+request. The bound was found from the trip task's counterexample with packets
+of up to two cells and a limit of 24. There the first grant came 7 cycles
+after the request, the first cell left 22 cycles after it and the second cell
+4 cycles later. A request can be taken in the first cycle after reset, so a
+trip ends by cycle 23, and the safety and trip proofs run to depth 25. A
+two-cell limit would need depth 28, which the run time of the safety proof
+does not allow (section 12.6).
+
+12.5 Service bound
+------------------
+
+The service bound B is the sum of four terms, taken from the formal build.
+
+1. The path from the last grant of a packet to its first cell on ``m_deq``
+   in an otherwise idle port, 9 cycles. It covers the append, the
+   eligibility summary, the calendar, the pick, the head pop, the packet
+   context, the link read and the output register.
+2. A multicast copy at the head of the queue needs a copy RAM read before its
+   context is loaded. The read answers 2 cycles after its handshake and may
+   wait 1 cycle for its turn with a walker read or a new copy, 3 cycles.
+3. The calendar holds 4 slots, one for each port, so a port that becomes
+   eligible just after its own slot waits for at most 3 other evaluations.
+   Every quantum is 9,216 bytes, which covers any frame, and the watched
+   queue is the only DRR queue of its group, so a replenishment never costs a
+   pick.
+4. The ``m_deq`` round robin over 4 ports lets each other port send one cell
+   first, 3 cycles.
+
+B is therefore 9 + 3 + 3 + 3 = 18 cycles. The packets that wait in the port's
+two contexts are single cells, and a context frees within the round robin of
+the last term, so the bound has no separate term for them. The first term is
+the wait that the service task shows when its bound is lowered to 8. A first
+derivation without the second term gave 15 cycles, and the proof then found a
+wait of 16 cycles behind a multicast copy. The earliest last grant comes 8
+cycles after reset and the wait counts from the cycle after it, so the service
+proof runs to depth 30, where a wait of up to 20 cycles is visible.
+
+In general B is 12 + (G - 1) + (N - 1), where G is the largest distance
+between two slots of one port and N the number of ports. This gives 49
+cycles for build A (G = 21) and 18 for build B. The concurrent form uses these
+values. It counts a queue's wait only while the queue is unpaused, its port
+holds a credit, ``m_deq_ready`` is high, the block holds no multicast or
+multi-cell packet and, for a DRR queue, no other queue of its port has a
+packet waiting. A multicast or multi-cell packet that is flushed, or a copy
+that admission leaves out, never leaves on ``m_deq``, so after one the
+concurrent form stops counting until the next reset.
+
+12.6 Results
+------------
+
+The results of ``make formal`` are listed below. The engine is btormc for
+the bounded proofs and smtbmc with Yices for the induction. The times were
+measured with two jobs (``make formal JOBS=2``) on a machine shared with other
+runs.
+
+.. table:: Formal results
+
+   ========  ======================  ====================  ========  ========
+   Property  Method                  Depth                 Time      Result
+   ========  ======================  ====================  ========  ========
+   cells     Bounded, safety task    25, reached 22        1800 s    Open
+   packet    Bounded, safety task    25, reached 22        1800 s    Open
+   order     Bounded, safety task    25, reached 22        1800 s    Open
+   service   Bounded                 30                    455 s     Pass
+   dropmode  k-induction             Closes at 4 steps     50 s      Pass
+   trip      Bounded                 25                    179 s     Pass
+   ========  ======================  ====================  ========  ========
+
+The safety task is stopped by the runner after 30 minutes. In that time it
+checked every trace of 22 cycles and found no counterexample, but a trip
+needs 24 (section 12.4), so the three properties stay open and are listed as
+known issues. The service proof and the smaller proofs fit in the other job,
+so two jobs take the 30 minutes of the safety task.
+
+Induction was tried only on the drop-mode property, where ``xoff_tx`` is
+masked by the drop-mode status in the same cycle. The other properties rest
+on the contents of the free-list, link and queue RAMs, and they are proved to
+the stated depth only.
