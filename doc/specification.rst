@@ -576,9 +576,9 @@ The service proof adds the assumptions below.
    queue of its port, because strict priority could hold the queue back for as
    long as control packets arrive.
 
-The trip proof of section 12.4 assumes instead that the tracked request is the
-only request, that ``m_grant_ready`` and ``m_deq_ready`` are always high, and
-that ``pause_rx`` is low.
+The trip proof of section 12.4 adds other assumptions to the first list. The
+tracked request is the only request, ``m_grant_ready`` and ``m_deq_ready``
+are always high, and ``pause_rx`` is low.
 
 12.3 Properties
 ---------------
@@ -631,9 +631,9 @@ request. The bound was found from the trip task's counterexample with packets
 of up to two cells and a limit of 24. There the first grant came 7 cycles
 after the request, the first cell left 22 cycles after it and the second cell
 4 cycles later. A request can be taken in the first cycle after reset, so a
-trip ends by cycle 23, and the safety and trip proofs run to depth 25. A
-two-cell limit would need depth 28, which the run time of the safety proof
-does not allow (section 12.6).
+trip ends by cycle 23. The safety proof therefore runs to depth 24 and the
+trip proof to depth 25. A two-cell limit would need depth 28, which the run
+time of the safety proof does not allow (section 12.6).
 
 12.5 Service bound
 ------------------
@@ -677,29 +677,28 @@ concurrent form stops counting until the next reset.
 12.6 Results
 ------------
 
-The results of ``make formal`` are listed below. The engine is btormc for
-the bounded proofs and smtbmc with Yices for the induction. The times were
-measured with two jobs (``make formal JOBS=2``) on a machine shared with other
-runs.
+The results of ``make formal`` are listed below. The safety proof runs on
+smtbmc with Bitwuzla, the service and trip proofs on btormc, and the
+induction on smtbmc with Yices. Each time is the run time of its task, with
+one other job running, on a machine shared with other work. The safety time
+is the point at which a run to depth 25 had checked 24 cycles.
 
 .. table:: Formal results
 
    ========  ======================  ====================  ========  ========
    Property  Method                  Depth                 Time      Result
    ========  ======================  ====================  ========  ========
-   cells     Bounded, safety task    25, reached 22        1800 s    Open
-   packet    Bounded, safety task    25, reached 22        1800 s    Open
-   order     Bounded, safety task    25, reached 22        1800 s    Open
+   cells     Bounded, safety task    24                    1141 s    Pass
+   packet    Bounded, safety task    24                    1141 s    Pass
+   order     Bounded, safety task    24                    1141 s    Pass
    service   Bounded                 30                    455 s     Pass
    dropmode  k-induction             Closes at 4 steps     50 s      Pass
    trip      Bounded                 25                    179 s     Pass
    ========  ======================  ====================  ========  ========
 
-The safety task is stopped by the runner after 30 minutes. In that time it
-checked every trace of 22 cycles and found no counterexample, but a trip
-needs 24 (section 12.4), so the three properties stay open and are listed as
-known issues. The service proof and the smaller proofs fit in the other job,
-so two jobs take the 30 minutes of the safety task.
+With two jobs the safety proof takes one job and the other proofs the
+other, so ``make formal JOBS=2`` takes about the 19 minutes of the safety
+proof. With btormc the safety proof reached only depth 22 in 30 minutes.
 
 Induction was tried only on the drop-mode property, where ``xoff_tx`` is
 masked by the drop-mode status in the same cycle. The other properties rest

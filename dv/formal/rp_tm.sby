@@ -6,7 +6,7 @@ trip
 
 [options]
 safety:   mode bmc
-safety:   depth 25
+safety:   depth 24
 service:  mode bmc
 service:  depth 30
 dropmode: mode prove
@@ -15,7 +15,7 @@ trip:     mode bmc
 trip:     depth 25
 
 [engines]
-safety:   btor btormc
+safety:   smtbmc bitwuzla
 service:  btor btormc
 dropmode: smtbmc yices
 trip:     btor btormc
