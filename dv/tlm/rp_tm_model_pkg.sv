@@ -265,6 +265,8 @@ package rp_tm_model_pkg;
     longint            n_copies;
     longint            n_maybe;
     longint            n_partial;
+    longint            n_min_crossings;
+    longint            n_hdrm_exact;
     longint            port_deq_bytes    [          ];
     longint            now;
     int                max_errors_shown;
@@ -805,6 +807,9 @@ package rp_tm_model_pkg;
       // Charge the packet
       pkt.admitted = 1;
       n_admitted++;
+      if (used[pkt.pg] < cfg_prof_min[cfg_pg_prof[pkt.pg]] &&
+          used[pkt.pg] + pkt.ncells > cfg_prof_min[cfg_pg_prof[pkt.pg]] && s_opt == s_pess)
+        n_min_crossings++;
       used[pkt.pg] += pkt.ncells;
       if (pg_lossless(pkt.pg) && s_pess > 0) begin
         if (hdrm_must) hdrm_lo[pkt.pg] += s_opt;
@@ -812,6 +817,9 @@ package rp_tm_model_pkg;
       end
       if (hdrm_hi[pkt.pg] > over_min(used[pkt.pg], cfg_prof_min[cfg_pg_prof[pkt.pg]]))
         hdrm_hi[pkt.pg] = over_min(used[pkt.pg], cfg_prof_min[cfg_pg_prof[pkt.pg]]);
+      if (pkt.ncells == MAX_CELLS && hdrm_must && hdrm_lo[pkt.pg] == hdrm_hi[pkt.pg] &&
+          hdrm_lo[pkt.pg] == cfg_prof_hdrm[cfg_pg_prof[pkt.pg]])
+        n_hdrm_exact++;
       update_xoff(pkt.pg);
       charge_destinations(pkt);
     endfunction
