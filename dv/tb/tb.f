@@ -2,6 +2,7 @@
 +incdir+dv/tb
 -F rtl/rp_tm.f
 -F dv/models/models.f
+dv/checkers/rp_cover_pkg.sv
 dv/checkers/rp_admit_chk.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_mcast_chk.sv
@@ -11,6 +12,14 @@ dv/checkers/rp_sched_chk.sv
 dv/checkers/rp_pfcwd_chk.sv
 dv/checkers/rp_csr_chk.sv
 dv/checkers/rp_tm_chk.sv
+dv/checkers/rp_admit_cover.sv
+dv/checkers/rp_bufmgr_cover.sv
+dv/checkers/rp_mcast_cover.sv
+dv/checkers/rp_qmgr_cover.sv
+dv/checkers/rp_sched_cover.sv
+dv/checkers/rp_pfcwd_cover.sv
+dv/checkers/rp_csr_cover.sv
+dv/checkers/rp_tm_cover.sv
 dv/tlm/rp_tm_model_pkg.sv
 dv/tb/rp_tb_pkg.sv
 dv/tb/rp_tb_regs_pkg.sv
