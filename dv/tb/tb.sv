@@ -436,6 +436,7 @@ module tb;
     model.print_stats(test_name);
     $display("%s: cycles %0d, s_enq %0d, grant beats %0d, m_deq cells %0d", test_name, cycle,
              n_enq_hs, n_grant_hs, n_deq_hs);
+    rp_cover_pkg::report();
     if (model.n_enq == 0 || model.n_grant_beats == 0) tb_error("the test saw no traffic");
     if (model.errors != 0 || tb_errors != 0) begin
       $display("TEST FAILED: %0d model errors, %0d testbench errors", model.errors, tb_errors);
@@ -1232,6 +1233,7 @@ module tb;
   `include "tb_pfc_tests.svh"
   `include "tb_mcast_tests.svh"
   `include "tb_power_tests.svh"
+  `include "tb_plan_tests.svh"
 
   // ==========================================================================
   // Main
@@ -1282,6 +1284,7 @@ module tb;
         pfc_tests(test_name, found);
         if (!found) mcast_tests(test_name, found);
         if (!found) power_tests(test_name, found);
+        if (!found) plan_tests(test_name, found);
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
     endcase
