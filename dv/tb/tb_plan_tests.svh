@@ -683,6 +683,90 @@ task automatic test_reset_classes();
 endtask
 
 // ============================================================================
+// Credit overflow flag
+// ============================================================================
+// Extra credit pulses are forced on an idle port, which already holds every
+// credit. The force changes at the falling edge, so the block and its checker
+// sample the same value at the rising edge. A clearing write is swept across the end of the pulse train, and
+// the flag must read set exactly when an overflow came in or after the
+// access cycle of the write.
+localparam bit [15:0] PLAN_CREDIT_OVERFLOW = 16'h004C;
+localparam int OVF_PORT = 3;
+
+bit     ovf_watch;
+int     ovf_port;
+longint ovf_last_event;
+longint ovf_access;
+
+always @(posedge clk) begin
+  if (rst_n && ovf_watch) begin
+    if (s_apb_psel && s_apb_penable && !s_apb_pready && s_apb_pwrite &&
+        s_apb_paddr == PLAN_CREDIT_OVERFLOW)
+      ovf_access = cycle;
+    if (dut.u_csr.evt_credit_overflow[ovf_port]) ovf_last_event = cycle;
+  end
+end
+
+task automatic test_credit_overflow();
+  logic [31:0] value;
+  int          met = 0;
+
+  watchdog_limit = cycle + 200000;
+  ovf_port       = OVF_PORT;
+  ovf_watch      = 1;
+  wait_cycles(50);
+
+  // One extra pulse sets only the port's flag, and a write of 1 clears it
+  @(negedge clk);
+  force credit_return[OVF_PORT] = 1'b1;
+  @(negedge clk);
+  release credit_return[OVF_PORT];
+  wait_cycles(10);
+  u_apb.expect_read(PLAN_CREDIT_OVERFLOW, 32'd1 << ovf_port);
+  u_apb.write(PLAN_CREDIT_OVERFLOW, 32'd1 << ovf_port);
+  u_apb.expect_read(PLAN_CREDIT_OVERFLOW, 32'd0);
+
+  // Clearing writes swept across the last pulse of a train
+  for (int offset = -6; offset <= 6; offset++) begin
+    bit expect_set;
+    ovf_last_event = -1;
+    ovf_access     = -1;
+    fork
+      begin
+        @(negedge clk);
+        force credit_return[OVF_PORT] = 1'b1;
+        repeat (12) @(negedge clk);
+        release credit_return[OVF_PORT];
+      end
+      begin
+        wait_cycles(12 + offset);
+        u_apb.write(PLAN_CREDIT_OVERFLOW, 32'd1 << ovf_port);
+      end
+    join
+    wait_cycles(12);
+    expect_set = ovf_last_event >= ovf_access;
+    if (ovf_last_event == ovf_access) met++;
+    u_apb.read(PLAN_CREDIT_OVERFLOW, value);
+    $display(
+        "credit_overflow: write at offset %0d, last overflow %0d cycles after its access, flag %0b",
+        offset, ovf_last_event - ovf_access, value[ovf_port]);
+    if (value != (expect_set ? (32'd1 << ovf_port) : 32'd0))
+      tb_error($sformatf(
+               "CREDIT_OVERFLOW %h with the last overflow %0d cycles after the clear",
+               value,
+               ovf_last_event - ovf_access
+               ));
+    u_apb.write(PLAN_CREDIT_OVERFLOW, 32'hFFFF_FFFF);
+  end
+  ovf_watch = 0;
+  if (met == 0) tb_error("no clearing write met an overflow in its access cycle");
+
+  // Traffic after the pulses still flows on the port
+  push_raw(64, 0, 0, 32'd1 << ovf_port, 0);
+  wait_drained(20000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic plan_tests(input string name, output bit found);
@@ -694,6 +778,7 @@ task automatic plan_tests(input string name, output bit found);
     "wd_phase":            test_wd_phase();
     "calendar_rewrite":    test_calendar_rewrite();
     "reset_classes":       test_reset_classes();
+    "credit_overflow":     test_credit_overflow();
     default:               found = 0;
   endcase
 endtask
