@@ -35,6 +35,7 @@ module rp_csr_cover #(
   localparam logic [15:0] ADDR_SHARED_USED = 16'h0050;
   localparam logic [15:0] ADDR_FREE_CELLS = 16'h0054;
   localparam logic [15:0] ADDR_BLOCK_COUNTERS = 16'h0040;
+  localparam logic [15:0] ADDR_CREDIT_OVERFLOW = 16'h004C;
   localparam logic [15:0] ADDR_Q_DROPS = 16'h2000;
   localparam logic [15:0] ADDR_Q_COUNTERS_END = 16'h3000;
   localparam RECENT = 16;
@@ -145,6 +146,11 @@ module rp_csr_cover #(
       evt_q_drop
   ) >= 2)
     rp_cover_pkg::hit("cp_drops_several_queues");
+
+  cp_overflow_meets_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access && s_apb_pwrite && word_addr == ADDR_CREDIT_OVERFLOW && evt_credit_overflow != '0)
+    rp_cover_pkg::hit("cp_overflow_meets_clear");
 
   cp_credit_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) evt_credit_overflow != '0)
