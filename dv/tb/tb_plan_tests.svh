@@ -151,7 +151,8 @@ endtask
 // Counter saturation
 // ============================================================================
 // The Q_DROPS and Q_MARKS words of queues 0 to 127 sit in the first register
-// file macro of the traffic counters. Both halves of a word are loaded, so the
+// file macro of the traffic counters in build A, and build B has no such
+// macro, so the load is left out of its compile. Both halves of a word are loaded, so the
 // test does not depend on which half holds Q_DROPS.
 bit     sat_watch;
 int     sat_queue;
@@ -172,11 +173,13 @@ always @(posedge clk) begin
 end
 
 task automatic sat_preload(int gq, logic [31:0] value);
+`ifndef RP_TB_BUILD_B
   dut.u_csr.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.mem[gq] = {
     value, value
   };
   dut.u_csr.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.written[gq] =
       '1;
+`endif
 endtask
 
 // A read under the drop stream returns the base plus every event before its
