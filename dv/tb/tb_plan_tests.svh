@@ -306,6 +306,15 @@ localparam int MEET_SRC = 3;
 localparam int MEET_PRIO = 3;
 localparam int MEET_LOSSY_SRC = 6;
 
+int both_releases;
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_admit.ird_valid && dut.u_admit.irw_valid &&
+      int'(dut.u_admit.ird_port) == MEET_SRC && int'(dut.u_admit.ird_pg) == MEET_PRIO &&
+      int'(dut.u_admit.irw_port) == MEET_SRC && int'(dut.u_admit.irw_pg) == MEET_PRIO)
+    both_releases++;
+end
+
 task automatic meet_push(bit lossless_only);
   int pick = $urandom % 8;
   int len;
@@ -402,6 +411,24 @@ task automatic test_admit_meet();
     expect_idle_buffer($sformatf("admit_meet round %0d", round));
     if (xoff_tx[group]) tb_error("XOFF still asserted after the drain");
   end
+
+  // Single cells of the group leave at once from port 6 while its multicast
+  // copies are freed by the walker, so both release channels fire together
+  // next to its requests
+  set_mac_unlimited();
+  both_releases = 0;
+  start         = cycle;
+  while (cycle - start < 3000) begin
+    if (raw_q.size() < 2) begin
+      if (($urandom % 4) == 0) push_raw(64, MEET_SRC, MEET_PRIO, 32'h6, 3);
+      else push_raw(64, MEET_SRC, MEET_PRIO, 32'd1 << 6, 3);
+    end
+    @(posedge clk);
+  end
+  wait_drained(400000);
+  expect_idle_buffer("admit_meet both release channels");
+  $display("admit_meet: both release channels of the group in %0d cycles", both_releases);
+  if (both_releases == 0) tb_error("the two release channels never met on the group");
 
   u_apb.read(REG_LOSSLESS_DROPS, value);
   $display("admit_meet: LOSSLESS_DROPS %0d, model %0d to %0d, %0d decisions between bounds", value,
