@@ -797,6 +797,61 @@ task automatic test_credit_overflow();
 endtask
 
 // ============================================================================
+// Quanta applied while every backlogged queue is paused
+// ============================================================================
+// Queues 2 and 3 of one port share class group 1 and are both paused when
+// the new quanta are applied. The port still counts as backlogged, so the
+// copy waits for the group pointer to wrap, and after the pause the queues
+// must share bytes 3 to 1 as the new quanta say.
+task automatic test_apply_paused();
+  int port = 16 % NUM_PORTS;
+  int pair                  [] = '{2, 3};
+  int quanta_old[], groups_old[], quanta_new[], groups_new[];
+  int     first;
+  longint bytes [2];
+  real    ratio;
+
+  watchdog_limit = cycle + 400000;
+  fill_quanta(quanta_old, groups_old, '{9216, 9216, 9216, 9216}, '{9216, 9216});
+  fill_quanta(quanta_new, groups_new, '{9216, 9216, 27648, 9216}, '{9216, 9216});
+  program_quanta(port, quanta_old, groups_old);
+  model.set_quanta(port, quanta_old, groups_old);
+
+  set_mac_unlimited();
+  sched_port = port;
+  feed_queues(port, pair, SCHED_LEN);
+  wait_fed(port, pair, 4);
+  wait_cycles(1000);
+
+  // Both priorities paused, then the apply
+  pause_rx[port*8+model.cfg_prio_map[2]] <= 1'b1;
+  pause_rx[port*8+model.cfg_prio_map[3]] <= 1'b1;
+  wait_cycles(200);
+  model.drr_check_enable = 0;
+  write_shadow(port, quanta_new, groups_new);
+  u_apb.write(REG_APPLY, 32'd1 << port);
+  wait_cycles(300);
+  pause_rx[port*8+model.cfg_prio_map[2]] <= 1'b0;
+  pause_rx[port*8+model.cfg_prio_map[3]] <= 1'b0;
+
+  // Shares after the first rounds under the new quanta
+  wait_picks(40);
+  first = sched_queue.size();
+  wait_picks(400);
+  for (int i = first; i < sched_queue.size(); i++)
+    if (sched_queue[i] == 2) bytes[0] += sched_len[i];
+    else if (sched_queue[i] == 3) bytes[1] += sched_len[i];
+  ratio = real'(bytes[0]) / real'((bytes[1] > 0) ? bytes[1] : 1);
+  $display("apply_paused: queue 2 sent %0d bytes and queue 3 %0d, ratio %.3f against 3", bytes[0],
+           bytes[1], ratio);
+  if (ratio < 2.7 || ratio > 3.3) tb_error($sformatf("byte ratio %.3f after the apply", ratio));
+
+  feed_stop();
+  sched_port = -1;
+  wait_drained(400000);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic plan_tests(input string name, output bit found);
@@ -809,6 +864,7 @@ task automatic plan_tests(input string name, output bit found);
     "calendar_rewrite":    test_calendar_rewrite();
     "reset_classes":       test_reset_classes();
     "credit_overflow":     test_credit_overflow();
+    "apply_paused":        test_apply_paused();
     default:               found = 0;
   endcase
 endtask
