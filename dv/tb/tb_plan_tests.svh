@@ -852,6 +852,77 @@ task automatic test_apply_paused();
 endtask
 
 // ============================================================================
+// Storm while frames of the queue are still being granted
+// ============================================================================
+// Jumbo frames from eight ingress ports keep the grant sequencer busy for
+// the paused queue, so the storm finds frames admitted before it and not yet
+// appended. Their appends meet drop mode and are released as flush drops.
+task automatic test_storm_in_grant();
+  int            port = 7 % NUM_PORTS;
+  int            queue_index = queue_of_prio(LOSSLESS_PRIO_A, 0);
+  int            gq = port * QUEUES_PER_PORT + queue_index;
+  int            storms;
+  int            restores;
+  int            appends = 0;
+  longint        flushed;
+  longint        drops_lo;
+  longint        drops_hi;
+  longint        start;
+  logic   [31:0] drops_start;
+  logic   [31:0] value;
+
+  watchdog_limit = cycle + 400000;
+  start_pfc_monitor();
+  set_watchdog(4, 20, 1);
+  set_mac_line_rates(1);
+  u_apb.read(PLAN_Q_DROPS + 16'(gq * 4), drops_start);
+  storms   = storm_events[gq];
+  restores = restore_events[gq];
+  flushed  = model.n_flushed;
+  drops_lo = model.q_drops_lo[gq];
+  drops_hi = model.q_drops_hi[gq];
+
+  peer_pause(port, LOSSLESS_PRIO_A, -1);
+  wait_cycles(4);
+  start = cycle;
+  while (storm_events[gq] == storms && cycle - start < 20000) begin
+    if (raw_q.size() < 2)
+      push_raw(9216, 1 + ($urandom % 8), LOSSLESS_PRIO_A, 32'd1 << port, queue_index);
+    @(posedge clk);
+  end
+  if (storm_events[gq] == storms) tb_error("storm_in_grant: no storm");
+
+  // Appends into drop mode from frames granted across the storm
+  start = cycle;
+  while (cycle - start < 200) begin
+    if (dut.u_qmgr.s_app_valid && dut.u_qmgr.s_app_ready && int'(dut.u_qmgr.s_app_queue) == gq &&
+        dut.u_qmgr.q_dropmode[gq])
+      appends++;
+    @(posedge clk);
+  end
+  $display("storm_in_grant: %0d appends into drop mode after the storm", appends);
+  if (appends == 0) tb_error("storm_in_grant: no append met drop mode");
+
+  peer_pause_stop(port, LOSSLESS_PRIO_A);
+  wait_restore(gq, restores, 40000);
+  if (restore_events[gq] == restores) tb_error("storm_in_grant: no restore");
+  wait_drained(200000);
+
+  // The model counts admission drops and flushed entries of the queue
+  flushed = model.n_flushed - flushed;
+  u_apb.read(PLAN_Q_DROPS + 16'(gq * 4), value);
+  $display("storm_in_grant: Q_DROPS rose by %0d with %0d entries flushed, model %0d to %0d",
+           value - drops_start, flushed, model.q_drops_lo[gq] - drops_lo,
+           model.q_drops_hi[gq] - drops_hi);
+  if (flushed == 0) tb_error("storm_in_grant: nothing was flushed");
+  if (value - drops_start < model.q_drops_lo[gq] - drops_lo ||
+      value - drops_start > model.q_drops_hi[gq] - drops_hi)
+    tb_error($sformatf("storm_in_grant: Q_DROPS rose by %0d", value - drops_start));
+  expect_storm_counts(gq);
+  expect_idle_buffer("storm_in_grant");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic plan_tests(input string name, output bit found);
@@ -865,6 +936,7 @@ task automatic plan_tests(input string name, output bit found);
     "reset_classes":       test_reset_classes();
     "credit_overflow":     test_credit_overflow();
     "apply_paused":        test_apply_paused();
+    "storm_in_grant":      test_storm_in_grant();
     default:               found = 0;
   endcase
 endtask
