@@ -1,0 +1,259 @@
+==================================
+Rockport-TM Verification Plan
+==================================
+
+1 Design Under Test
+===================
+
+The block is verified at its top level (``rp_tm``) by one SystemVerilog
+testbench, ``dv/tb/tb.sv``, and three units (rp_bufmgr, rp_qmgr, rp_csr) by
+testbenches of their own. The top testbench drives ``s_enq`` from link-peer
+models that honour ``xoff_tx`` after a delay and send PFC frames, drains
+``m_deq`` into behavioral MACs that return credits, and compares every grant
+and every dequeued cell with the transaction-level model
+(``dv/tlm/rp_tm_model_pkg.sv``). Expected values come from the model or from
+the Rockport-TM Specification and the Rockport-TM Interface, never from the
+RTL. Bound checkers in ``dv/checkers`` hold the concurrent assertions of each
+unit and the cover points of this plan.
+
+Every test is a line of ``dv/tests.txt`` and runs in ``make test``. A test
+passes when it prints ``TEST PASSED`` and the simulator reports no error.
+
+2 Cover Points
+==============
+
+2.1 Mechanism
+-------------
+
+Each cover point is a labelled ``cover property`` whose label starts with
+``cp_``. Most sit in the cover checkers bound to the units
+(``dv/checkers/rp_*_cover.sv``) and observe only the unit's ports, which are
+the channels of section 6 of the Rockport-TM Interface. The reset and
+multicast flush points are bound to ``rp_tm`` and read the top-level ports and
+unit ports. Three points sit in the testbench (``dv/tb/tb_plan_tests.svh``)
+and observe decisions through the reference model, because the counts they
+name are not visible at any port.
+
+``dv/cover_points.txt`` lists every label once. ``make coverage`` runs the
+test list under Verilator with coverage and fails when a listed label is
+missing or has a zero count. In the simulator each hit calls
+``rp_cover_pkg::hit``, and every test prints one line ``COVER <label> <hits>``
+per point it hit before its verdict. Sequence operators ``or``, ``within`` and
+``[->N]`` are not used, because Verilator does not check them.
+
+2.2 Corner cases
+----------------
+
+The corner cases of the requirements map to the cover points below.
+
+.. table:: Corner-case cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_pause_mid_round            A queue paused while it is the last DRR pick of its port     top_apply_paused
+                                 and backlogged, then picked again
+   cp_flush_shared_copies        First cell on m_deq of a packet one of whose copies the      top_mc_flush_shared
+                                 walker has read after a flush
+   cp_headroom_exact_jumbo       A 36-cell lossless packet whose admission leaves the         top_admit_meet_1
+                                 headroom exactly full, with no release in flight
+   cp_empty_freelist_meet        No free cell, an admitted decision waiting and a cell free   top_empty_freelist
+                                 in one cycle
+   cp_quantum_apply_backlogged   ``cfg_apply`` for a port with a backlogged queue             top_apply_paused
+   ============================  ===========================================================  ==========================
+
+2.3 Drops and errors
+--------------------
+
+Every drop and error kind has a cover point, listed below.
+
+.. table:: Drop and error cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_drop_malformed             ``evt_malformed``                                            top_malformed
+   cp_drop_egress_threshold      Admitted decision that leaves out a requested destination    top_mc_single_threshold
+                                 whose queue is not in drop mode
+   cp_drop_lossless              ``evt_lossless_drop``                                        top_admit_meet_1
+   cp_drop_copy_pool             ``evt_copy_drop``                                            top_mc_copy_lossy
+   cp_drop_flush                 Detached list of two or more entries                         top_pfc_flush_1
+   cp_drop_dropmode_append       Append accepted for a queue in drop mode                     top_storm_in_grant
+   cp_drop_dropmode_arrival      ``evt_q_drop`` of a queue in drop mode                       top_pfc_flush_1
+   cp_credit_overflow            ``evt_credit_overflow``                                      top_credit_overflow
+   cp_pslverr_read               Read completed with PSLVERR                                  top_smoke
+   cp_pslverr_write_read_only    Write to ID, SIZES, SHARED_USED or FREE_CELLS completed      top_smoke
+                                 with PSLVERR
+   cp_pslverr_write_unmapped     Other write completed with PSLVERR                           top_registers
+   cp_pslverr_setup_in_reset     Access whose setup phase fell in reset, completed with       top_registers
+                                 PSLVERR
+   ============================  ===========================================================  ==========================
+
+2.4 Resets
+----------
+
+The block has one reset. Its cover points below name the traffic that the
+reset cuts, seen in the cycle before ``rst_n`` falls, and the accesses in the
+first cycle after it rises. They take no ``disable iff``.
+
+.. table:: Reset cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_reset_in_grant             Between the grant beats of one packet                        top_reset_each
+   cp_reset_in_dequeue           ``m_deq_valid`` high                                         top_reset_each
+   cp_reset_in_apb               APB access open                                              top_reset_each
+   cp_reset_in_dropmode          A queue in drop mode                                         top_pfc_reset_flush
+   cp_reset_in_multicast         A multicast packet waiting at the copy unit                  top_reset_classes
+   cp_reset_in_walk              Walker release or walker copy read in the last 8 cycles      top_reset_classes
+   cp_reset_under_drops          Drop event in the last 8 cycles                              top_counter_drops
+   cp_reset_under_xoff           Any ``xoff_tx`` bit high                                     top_reset_classes
+   cp_reset_request_first_cycle  Request accepted in the first cycle after reset              top_reset_each
+   cp_reset_apb_first_cycle      APB setup phase in the first cycle after reset               top_reset_each
+   ============================  ===========================================================  ==========================
+
+2.5 Meeting rules and admission hazards
+---------------------------------------
+
+The meeting rules of section 5 of the Rockport-TM Interface and the admission
+release timing of section 4.3 of the Rockport-TM Specification map to the
+points below. A request accepted in cycle t sees a release that arrives in
+cycle t + 1, so the points name the release channels one and two cycles after
+a request of the same ingress group.
+
+.. table:: Meeting cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_release_d_next_cycle       ``ird`` of the group one cycle after its request             top_admit_meet_1
+   cp_release_w_next_cycle       ``irw`` of the group one cycle after its request             top_admit_meet_1
+   cp_release_in_commit          Either release of the group two cycles after its request     top_admit_meet_1
+   cp_two_releases_one_group     ``ird`` and ``irw`` of one group in one cycle                top_admit_meet_1
+   cp_two_releases_meet_request  Both releases of one group one or two cycles after its       top_admit_meet_1
+                                 request
+   cp_min_crossing               Admitted packet that crosses its group minimum, decided      top_admit_meet_1
+                                 with no release in flight
+   cp_append_pick_same_queue     Append and pick of one queue in one cycle                    top_calendar_rewrite
+   cp_freed_granted_next         Cell freed on the cell-free channel granted in the next      top_empty_freelist
+                                 cycle
+   cp_counter_read_meets_event   Access cycle of a Q_DROPS read with a drop of that queue     top_counter_saturation
+   cp_counter_clear_meets_event  Access cycle of a Q_DROPS clear with a drop of that queue    top_counter_saturation
+   cp_counter_saturated          Counter read returns 0xFFFFFFFF                              top_counter_saturation
+   cp_drops_several_queues       ``evt_q_drop`` on two or more queues in one cycle            top_mc_single_threshold
+   cp_mc_single_by_threshold     Multicast request admitted to one destination, the others    top_mc_single_threshold
+                                 refused by egress thresholds
+   ============================  ===========================================================  ==========================
+
+2.6 Review cases
+----------------
+
+Each case of sections 1 to 3 of the Rockport-TM Design Review has the cover
+point below where a port or channel condition can name it. Second review case
+5 has none, because a deficit is not visible at any port. Later change cases
+4 and 5 concern the counter drain, which is internal to rp_csr, so their
+points name a clear or read of a counter that has a drop in the 16 cycles
+before, when its pending count is most likely still waiting.
+
+.. table:: Review cover points
+
+   ============  ==============================  ==========================================================  ==========================
+   Case          Cover point                     Condition                                                   Test
+   ============  ==============================  ==========================================================  ==========================
+   Finding 1     cp_inflight_keeps_pointer       The last DRR pick of a port is in flight while a rival      top_random_1
+                                                 is eligible, and the next DRR pick is the same queue
+   Finding 2     cp_pick_same_queue_4            One queue picked in cycles t and t + 4                      top_full_rate
+   Finding 3     cp_append_to_inflight           Append to a queue in flight                                 top_empty_freelist
+   Finding 4     cp_tail_link_multicell          Tail link write into the last cell of a multi-cell packet   top_empty_freelist
+   Finding 5     cp_link_write_read_bank         Tail link write and link read on one bank in one cycle      top_random_1
+   Finding 6     cp_min_crossing                 See section 2.5                                             top_admit_meet_1
+   Finding 7     cp_decrement_same_packet        Count decrements of one packet in consecutive cycles        top_mc_flush_shared
+   Finding 8     cp_storm_after_service          Storm of a queue whose pause began within 16 cycles of      top_wd_phase
+                                                 a pick
+   Finding 9     cp_copy_xoff_only               ``xoff_tx`` high while the model holds the group's XOFF     top_mc_copy_lossless
+                                                 low and its copy XOFF high
+   Finding 10    cp_copy_burst                   Descriptor write with an append, then two more appends      top_mc_copy_lossy
+   Finding 11    cp_quantum_apply_none_eligible  ``cfg_apply`` for a port whose backlogged queues are all    top_apply_paused
+                                                 paused, in flight or in drop mode
+   Finding 12    cp_flush_waits_inflight         A flush-pending queue in flight                             top_pfc_flush_1
+   Finding 12    cp_restore                      ``evt_q_restore``                                           top_pfc_flush_1
+   Finding 12    cp_pause_single_cycle           A lossless pause one cycle long                             top_pfc_wd_rules
+   Second 1      cp_link_read_refused            Link read refused                                           top_random_1
+   Second 2      cp_short_pause_resume           Queue paused in mid-turn for under 256 cycles, then picked  top_pfc_wd_rules
+   Second 3      cp_nc_full_pool                 Network-control decision admitted with the pool full        top_nc_full_pool
+   Second 4      cp_min_change_held              Minimum rewritten while SHARED_USED is not 0                top_min_change
+   Later 1       cp_pick_one_context             Pick of a port with one free context                        top_empty_freelist
+   Later 2       cp_calendar_adjacent_picks      Port with adjacent slots picked in cycles t and t + 4       top_calendar_adjacent
+   Later 3       cp_pause_after_step             Queue eligible in cycle t - 2 and paused in cycle t         top_pfc_wd_rules
+   Later 3       cp_dropmode_after_step          Queue eligible in cycle t - 2 and in drop mode in cycle t   top_pfc_wd_rules
+   Later 4       cp_counter_clear_pending        Q_DROPS clear of a queue with a recent drop                 top_counter_saturation
+   Later 5       cp_counter_read_pending         Q_DROPS read of a queue with a recent drop                  top_counter_saturation
+   Later 6       cp_drops_two_events             ``evt_q_drop`` and ``evt_q_flush_drop`` of one queue in     top_pfc_flush_1
+                                                 one cycle
+   Later 7       cp_idle_after_deep_use          Every cell free for 64 cycles after 64 or more were in use  top_empty_freelist
+   Later 8       cp_descriptor_meets_decrement   Descriptor write and count decrement in one cycle           top_mc_flush_shared
+   ============  ==============================  ==========================================================  ==========================
+
+The remaining points of ``dv/cover_points.txt`` name other channel cases
+(copy RAM turns, tail link stalls, the watchdog with its enable off, the
+calendar loaded under backlog) and are described there.
+
+3 Tests of the Plan
+===================
+
+The tests below were added for the gaps and hazards of this plan. Their
+expected values come from the model or from the documents named.
+
+.. table:: Plan tests
+
+   =========================  =====  ===========================================================================
+   Test                       Build  Checks
+   =========================  =====  ===========================================================================
+   top_mc_single_threshold    A, B   A multicast request whose other destinations fail alpha 1/16 is admitted
+                                     to one destination, appended once without a copy entry or descriptor,
+                                     released from ``m_deq``, counted as one Q_DROPS on each refused queue, and
+                                     taken as unicast by the model
+   top_counter_saturation     A      A Q_DROPS word loaded 16 below 0xFFFFFFFF through the register-file model
+                                     saturates and holds. Reads and clears under one drop per cycle return
+                                     exactly the counts of section 8.4 of the interface, both in the cycle of a
+                                     drop and away from it
+   top_admit_meet_1, _2       A      A lossless group with a minimum of 8, XOFF at 20 and 36 cells of headroom,
+                                     beside a lossy group that fills a shared pool of 32, sends unicast and
+                                     multicast, so both release channels meet its requests. Every decision is
+                                     compared with the model. In each round the minimum, its crossing, the XOFF
+                                     level, an exactly full headroom and one cell over are probed with nothing
+                                     in flight, and SHARED_USED must equal the model's exact count
+   top_wd_phase               A, B   A backlogged lossless queue is paused, its pause lifted for 16 cycles at
+                                     an offset stepped by 3 cycles over one scan period (48 trials in build A,
+                                     22 in build B), then paused until it storms. Picked in the gap, the storm
+                                     comes from its last pick within the window of section 8.6 of the
+                                     interface. Not picked, for want of credits, the stamp survives and the
+                                     storm comes within the window counted from the backlog
+   top_calendar_rewrite       A      Every port backlogged behind stalled MACs, then released. The reset
+                                     calendar is measured, the calendar and its length are rewritten to 24
+                                     slots, and each port's share of packet starts must match each calendar
+                                     within 0.01 with no port empty or stopped
+   top_reset_classes          A      Resets with multicast copies in creation, the walker busy and XOFF
+                                     asserted, each followed by a request and an APB read in the first cycle
+   top_apply_paused           A      Shadow quanta applied while both backlogged queues of a class group are
+                                     paused. After the pause the queues share bytes as the new quanta say
+                                     (3 to 1, within 10%)
+   top_credit_overflow        A      One extra credit on a full port sets only its CREDIT_OVERFLOW bit, and
+                                     clearing writes swept across the last of a train of overflows leave the
+                                     flag set exactly when an overflow came in or after the access cycle
+   =========================  =====  ===========================================================================
+
+4 Limits
+========
+
+The admission hazard tests compare decisions under traffic with the model's
+bounds, which leave a decision open while a release of its group may be in
+flight (8 cycles of slack). Decisions at the boundaries are exact only in the
+probes with nothing in flight. The cycle-exact rule of section 4.3 of the
+specification (a release arriving in cycle t + 1 is seen, one arriving later
+is not) is covered but not checked cycle by cycle.
+
+The counter saturation test needs the register-file path of build A, and
+turns off the read check of the counter checker after loading the word,
+since that checker counts events only.
