@@ -923,6 +923,65 @@ task automatic test_storm_in_grant();
 endtask
 
 // ============================================================================
+// Flush of copies while other ports send the same packets
+// ============================================================================
+// Single-cell multicast packets wait on three ports. One port is paused
+// until it storms, and the other two MACs start at the storm, so the walker
+// reads and frees the flushed copies while rp_deq reads and frees their
+// siblings.
+task automatic test_flush_copies_busy();
+  int            ports                                           [3];
+  int            queue_index = queue_of_prio(LOSSLESS_PRIO_A, 0);
+  int            gq;
+  int            packets = 200;
+  int            storms;
+  int            restores;
+  longint        drops_lo;
+  longint        drops_hi;
+  logic   [31:0] drops_start;
+  logic   [31:0] value;
+  bit     [31:0] dest;
+
+  watchdog_limit = cycle + 400000;
+  for (int i = 0; i < 3; i++) ports[i] = (4 + 3 * i) % NUM_PORTS;
+  dest = (32'd1 << ports[0]) | (32'd1 << ports[1]) | (32'd1 << ports[2]);
+  gq   = ports[0] * QUEUES_PER_PORT + queue_index;
+
+  start_pfc_monitor();
+  set_watchdog(1500, 20, 1);
+  set_mac_line_rates(1);
+  mac_rate[ports[1]] = 0;
+  mac_rate[ports[2]] = 0;
+  u_apb.read(PLAN_Q_DROPS + 16'(gq * 4), drops_start);
+  drops_lo = model.q_drops_lo[gq];
+  drops_hi = model.q_drops_hi[gq];
+  storms   = storm_events[gq];
+  restores = restore_events[gq];
+
+  peer_pause(ports[0], LOSSLESS_PRIO_A, -1);
+  wait_cycles(4);
+  for (int i = 0; i < packets; i++) push_raw(64, 8 + (i % 8), LOSSLESS_PRIO_A, dest, queue_index);
+  wait_requests_done(40000);
+  wait_storm(gq, storms, 20000);
+  if (storm_events[gq] == storms) tb_error("flush_copies_busy: no storm");
+  set_mac_unlimited();
+
+  peer_pause_stop(ports[0], LOSSLESS_PRIO_A);
+  wait_restore(gq, restores, 40000);
+  if (restore_events[gq] == restores) tb_error("flush_copies_busy: no restore");
+  wait_drained(200000);
+
+  u_apb.read(PLAN_Q_DROPS + 16'(gq * 4), value);
+  $display("flush_copies_busy: Q_DROPS of the stormed queue rose by %0d, model %0d to %0d",
+           value - drops_start, model.q_drops_lo[gq] - drops_lo, model.q_drops_hi[gq] - drops_hi);
+  if (value - drops_start < model.q_drops_lo[gq] - drops_lo ||
+      value - drops_start > model.q_drops_hi[gq] - drops_hi || value == drops_start)
+    tb_error($sformatf("flush_copies_busy: Q_DROPS rose by %0d", value - drops_start));
+  expect_storm_counts(gq);
+  expect_idle_buffer("flush_copies_busy");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic plan_tests(input string name, output bit found);
@@ -937,6 +996,7 @@ task automatic plan_tests(input string name, output bit found);
     "credit_overflow":     test_credit_overflow();
     "apply_paused":        test_apply_paused();
     "storm_in_grant":      test_storm_in_grant();
+    "flush_copies_busy":   test_flush_copies_busy();
     default:               found = 0;
   endcase
 endtask
