@@ -17,8 +17,6 @@ module rp_qmgr_cover #(
     input logic                                         s_app_valid,
     input logic                                         s_app_ready,
     input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] s_app_queue,
-    input logic                                         m_ltw_valid,
-    input logic                                         m_ltw_ready,
     input logic                                         pick_valid,
     input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] pick_queue,
     input logic                                         m_det_valid,
@@ -49,10 +47,6 @@ module rp_qmgr_cover #(
   cp_append_to_inflight :
   cover property (@(posedge clk) disable iff (!rst_n) append && q_inflight[s_app_queue])
     rp_cover_pkg::hit("cp_append_to_inflight");
-
-  cp_tail_link_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) m_ltw_valid && !m_ltw_ready)
-    rp_cover_pkg::hit("cp_tail_link_stalled");
 
   // ==========================================================================
   // Flush
@@ -88,8 +82,6 @@ bind rp_qmgr rp_qmgr_cover #(
     .s_app_valid    (s_app_valid),
     .s_app_ready    (s_app_ready),
     .s_app_queue    (s_app_queue),
-    .m_ltw_valid    (m_ltw_valid),
-    .m_ltw_ready    (m_ltw_ready),
     .pick_valid     (pick_valid),
     .pick_queue     (pick_queue),
     .m_det_valid    (m_det_valid),
