@@ -38,8 +38,11 @@ name are not visible at any port.
 test list under Verilator with coverage and fails when a listed label is
 missing or has a zero count. In the simulator each hit calls
 ``rp_cover_pkg::hit``, and every test prints one line ``COVER <label> <hits>``
-per point it hit before its verdict. Sequence operators ``or``, ``within`` and
-``[->N]`` are not used, because Verilator does not check them.
+per point it hit before its verdict. Verilator builds without coverage
+printed no such lines, so the hit counts of this plan come from the
+simulator. Sequence
+operators ``or``, ``within`` and ``[->N]`` are not used, because Verilator
+does not check them.
 
 2.2 Corner cases
 ----------------
@@ -196,8 +199,8 @@ before, when its pending count is most likely still waiting.
    ============  ==============================  ==========================================================  ==========================
 
 The remaining points of ``dv/cover_points.txt`` name other channel cases
-(copy RAM turns, tail link stalls, the watchdog with its enable off, the
-calendar loaded under backlog) and are described there.
+(copy RAM turns, the watchdog with its enable off, the calendar loaded
+under backlog) and are described there.
 
 3 Tests of the Plan
 ===================
@@ -239,6 +242,12 @@ expected values come from the model or from the documents named.
    top_apply_paused           A      Shadow quanta applied while both backlogged queues of a class group are
                                      paused. After the pause the queues share bytes as the new quanta say
                                      (3 to 1, within 10%)
+   top_storm_in_grant         A      Jumbo frames keep the grant sequencer busy for a paused lossless queue
+                                     until it storms, so appends meet drop mode. Q_DROPS rises by the model's
+                                     count of admission drops and flushed entries
+   top_flush_copies_busy      A      200 single-cell multicast packets wait on three ports. One port storms
+                                     and the other two MACs start at the storm, so walker and rp_deq copy
+                                     reads and frees meet. The stormed queue counts one drop per flushed copy
    top_credit_overflow        A      One extra credit on a full port sets only its CREDIT_OVERFLOW bit, and
                                      clearing writes swept across the last of a train of overflows leave the
                                      flag set exactly when an overflow came in or after the access cycle
