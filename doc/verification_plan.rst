@@ -179,7 +179,7 @@ before, when its pending count is most likely still waiting.
    Finding 10    cp_copy_burst                   Descriptor write with an append, then two more appends      top_mc_copy_lossy
    Finding 11    cp_quantum_apply_none_eligible  ``cfg_apply`` for a port whose backlogged queues are all    top_apply_paused
                                                  paused, in flight or in drop mode
-   Finding 12    cp_flush_waits_inflight         A flush-pending queue in flight                             top_pfc_flush_1
+   Finding 12    cp_flush_waits_inflight         A flush-pending queue in flight                             top_pfc_storm_1
    Finding 12    cp_restore                      ``evt_q_restore``                                           top_pfc_flush_1
    Finding 12    cp_pause_single_cycle           A lossless pause one cycle long                             top_pfc_wd_rules
    Second 1      cp_link_read_refused            Link read refused                                           top_random_1
