@@ -253,15 +253,43 @@ expected values come from the model or from the documents named.
                                      flag set exactly when an overflow came in or after the access cycle
    =========================  =====  ===========================================================================
 
-4 Limits
+4 Results
+=========
+
+The results below were measured with ``make test`` runs of the named tests
+in the simulator.
+
+.. table:: Plan results
+
+   =============================  ==========================================================  ===============================
+   Item                           Result                                                      Measured by
+   =============================  ==========================================================  ===============================
+   Cover points                   80 of 80 listed points hit, each by at least one test       COVER lines of the tests named
+                                                                                              in section 2
+   Counter saturation             Q_DROPS loaded at 0xFFFFFFF0 reads 0xFFFFFFFF after 60      top_counter_saturation
+                                  drops and holds. 207 reads and 3 clears met a drop in
+                                  their access cycle, every read exact
+   Single destination by          20 of 20 packets appended once as unicast, no copy entry,   top_mc_single_threshold,
+   thresholds                     20 drops on each refused queue (builds A and B)             top_b_mc_single_threshold
+   Storm window around visits     48 trials (A) and 22 (B), no storm early or late            top_wd_phase, top_b_wd_phase
+   Calendar rewrite               Every port within 0.001 of its share before and after,      top_calendar_rewrite
+                                  none empty
+   Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
+                                  cycles, each next to its requests. 4,893 of 7,073
+                                  decisions lay between the model's bounds
+   =============================  ==========================================================  ===============================
+
+5 Limits
 ========
 
 The admission hazard tests compare decisions under traffic with the model's
 bounds, which leave a decision open while a release of its group may be in
-flight (8 cycles of slack). Decisions at the boundaries are exact only in the
-probes with nothing in flight. The cycle-exact rule of section 4.3 of the
-specification (a release arriving in cycle t + 1 is seen, one arriving later
-is not) is covered but not checked cycle by cycle.
+flight (8 cycles of slack). Under the meeting traffic most decisions lie
+between the bounds, and LOSSLESS_DROPS is only checked to lie between them.
+Decisions at the boundaries are exact only in the probes with nothing in
+flight. The cycle-exact rule of section 4.3 of the specification (a release
+arriving in cycle t + 1 is seen, one arriving later is not) is covered but
+not checked cycle by cycle.
 
 The counter saturation test needs the register-file path of build A, and
 turns off the read check of the counter checker after loading the word,
