@@ -275,8 +275,8 @@ in the simulator.
    Calendar rewrite               Every port within 0.001 of its share before and after,      top_calendar_rewrite
                                   none empty
    Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
-                                  cycles, each next to its requests. 4,893 of 7,073
-                                  decisions lay between the model's bounds
+                                  cycles, and cp_two_releases_meet_request was hit 12 times.
+                                  4,893 of 7,073 decisions lay between the model's bounds
    =============================  ==========================================================  ===============================
 
 5 Limits
