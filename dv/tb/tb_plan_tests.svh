@@ -584,8 +584,8 @@ task automatic test_wd_phase();
   for (int trial = 0; 3 * trial < period; trial++)
     wd_trial(trial, port, queue_index, hold + 3 * trial, (trial % 2) == 0, detect, late, early);
 
-  $display("wd_phase: %0d trials, detection %0d cycles, %0d storms early, %0d late", period,
-           detect, early, late);
+  $display("wd_phase: %0d trials, detection %0d cycles, %0d storms early, %0d late",
+           (period + 2) / 3, detect, early, late);
   peer_pause_stop(keeper, LOSSLESS_PRIO_B);
   wait_drained(100000);
   expect_storm_counts(port * QUEUES_PER_PORT + queue_index);
