@@ -58,8 +58,8 @@ The corner cases of the requirements map to the cover points below.
                                  and backlogged, then picked again
    cp_flush_shared_copies        First cell on m_deq of a packet one of whose copies the      top_mc_flush_shared
                                  walker has read after a flush
-   cp_headroom_exact_jumbo       A 36-cell lossless packet whose admission leaves the         top_admit_meet_1
-                                 headroom exactly full, with no release in flight
+   cp_headroom_exact_jumbo       A 36-cell lossless packet whose admission leaves the         top_pfc_headroom,
+                                 headroom exactly full, with no release in flight             top_admit_meet_1
    cp_empty_freelist_meet        No free cell, an admitted decision waiting and a cell free   top_empty_freelist
                                  in one cycle
    cp_quantum_apply_backlogged   ``cfg_apply`` for a port with a backlogged queue             top_apply_paused
@@ -136,7 +136,7 @@ a request of the same ingress group.
    cp_two_releases_one_group     ``ird`` and ``irw`` of one group in one cycle                top_admit_meet_1
    cp_two_releases_meet_request  Both releases of one group one or two cycles after its       top_admit_meet_1
                                  request
-   cp_min_crossing               Admitted packet that crosses its group minimum, decided      top_admit_meet_1
+   cp_min_crossing               Admitted packet that crosses its group minimum, decided      top_min_crossing
                                  with no release in flight
    cp_append_pick_same_queue     Append and pick of one queue in one cycle                    top_calendar_rewrite
    cp_freed_granted_next         Cell freed on the cell-free channel granted in the next      top_empty_freelist
@@ -170,7 +170,7 @@ before, when its pending count is most likely still waiting.
    Finding 3     cp_append_to_inflight           Append to a queue in flight                                 top_empty_freelist
    Finding 4     cp_tail_link_multicell          Tail link write into the last cell of a multi-cell packet   top_empty_freelist
    Finding 5     cp_link_write_read_bank         Tail link write and link read on one bank in one cycle      top_random_1
-   Finding 6     cp_min_crossing                 See section 2.5                                             top_admit_meet_1
+   Finding 6     cp_min_crossing                 See section 2.5                                             top_min_crossing
    Finding 7     cp_decrement_same_packet        Count decrements of one packet in consecutive cycles        top_mc_flush_shared
    Finding 8     cp_storm_after_service          Storm of a queue whose pause began within 16 cycles of      top_wd_phase
                                                  a pick
