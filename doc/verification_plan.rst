@@ -256,8 +256,9 @@ expected values come from the model or from the documents named.
 4 Results
 =========
 
-The results below were measured with ``make test`` runs of the named tests
-in the simulator.
+The results below were measured in the simulator by the named tests of
+``make test``, and under Verilator with the build options of the test
+runner (``vl_`` runs).
 
 .. table:: Plan results
 
@@ -277,6 +278,9 @@ in the simulator.
    Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
                                   cycles, and cp_two_releases_meet_request was hit 12 times.
                                   4,893 of 7,073 decisions lay between the model's bounds
+   Plan tests under Verilator     9 of the 13 plan test lines run, all pass. Not run:         vl_ runs of the plan tests
+                                  top_admit_meet_2, top_apply_paused, top_storm_in_grant,
+                                  top_flush_copies_busy
    =============================  ==========================================================  ===============================
 
 5 Limits
