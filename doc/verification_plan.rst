@@ -278,9 +278,7 @@ runner (``vl_`` runs).
    Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
                                   cycles, and cp_two_releases_meet_request was hit 12 times.
                                   4,893 of 7,073 decisions lay between the model's bounds
-   Plan tests under Verilator     9 of the 13 plan test lines run, all pass. Not run:         ``vl_`` runs of plan tests
-                                  top_admit_meet_2, top_apply_paused, top_storm_in_grant,
-                                  top_flush_copies_busy
+   Plan tests under Verilator     13 of 13 plan test lines pass                               ``vl_`` runs of plan tests
    =============================  ==========================================================  ===============================
 
 5 Limits
