@@ -174,10 +174,10 @@ end
 
 task automatic sat_preload(int gq, logic [31:0] value);
 `ifndef RP_TB_BUILD_B
-  dut.u_csr.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.mem[gq] = {
+  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.mem[gq] = {
     value, value
   };
-  dut.u_csr.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.written[gq] =
+  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.written[gq] =
       '1;
 `endif
 endtask
@@ -241,7 +241,7 @@ task automatic test_counter_saturation();
 
   // The counter checker keeps its own event count, which knows nothing of
   // the loaded word, so its read check is turned off from here.
-  $assertoff(0, dut.u_csr.u_traffic.u_chk.a_read_count);
+  $assertoff(0, dut.u_csr.u_events.u_traffic.u_chk.a_read_count);
 
   // Loaded 16 below the maximum, then driven past it at one drop per cycle
   sat_preload(sat_queue, 32'hFFFF_FFF0);
