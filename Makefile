@@ -16,6 +16,9 @@ UNITS          ?=
 
 VERILATOR      ?= verilator
 VERILATOR_FLAGS ?=
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_DIR   := $(BUILD_DIR)/coverage
+COVERAGE_FLAGS  = --coverage-line --coverage-user dv/coverage.vlt
 SLANG          ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
@@ -39,8 +42,8 @@ MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth synth-units \
-        check-tools clean
+.PHONY: lint format-check format test test-verilator coverage mutants tb-verilator elab synth \
+        synth-units check-tools clean
 
 # ============================================================================
 # Lint
@@ -75,8 +78,7 @@ format:
 test:
 	@mkdir -p $(BUILD_DIR)/tests
 	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
-	  --verilator $(VERILATOR) --tests dv/tests.txt \
-	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
+	  --tests dv/tests.txt --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
 
 # Every test of the list under Verilator, for coverage (VERILATOR_FLAGS)
 test-verilator:
@@ -84,6 +86,24 @@ test-verilator:
 	@$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-all \
 	  --verilator-flags '$(VERILATOR_FLAGS)' --tests dv/tests.txt \
 	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests-verilator --jobs $(JOBS)
+
+# Tests on the list's verilator: lines, merged line and branch coverage of rtl/
+coverage:
+	@rm -rf $(COVERAGE_DIR)/data
+	@mkdir -p $(COVERAGE_DIR)/data
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-flags '$(COVERAGE_FLAGS)' \
+	  --coverage-dir $(COVERAGE_DIR)/data --tests dv/tests.txt --known dv/known_issues.txt \
+	  --logs $(COVERAGE_DIR) --jobs $(JOBS) || status=1; \
+	if ls $(COVERAGE_DIR)/data/*.dat > /dev/null 2>&1 && \
+	  $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat; then \
+	  $(PYTHON) dv/coverage_check.py $(COVERAGE_DIR)/merged.dat --files 'rtl/*' \
+	    --exclusions dv/coverage_exclusions.txt --cover-points dv/cover_points.txt \
+	    --holes $(COVERAGE_DIR)/holes.txt || status=1; \
+	else \
+	  echo "FAIL  coverage data missing or not merged"; status=1; \
+	fi; \
+	exit $$status
 
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants

@@ -27,7 +27,7 @@ VERILATOR_PREFIX = "vl_"
 # ============================================================================
 def read_tests(path):
     """Return (tests, reruns, problems): tests as dicts in list order, and the
-    names that a "verilator:" line asks to run again under Verilator."""
+    names that a "verilator:" line asks to run under Verilator."""
     tests = []
     reruns = []
     problems = []
@@ -170,7 +170,7 @@ class VerilatorBuilds:
                 "log": log}
 
 
-def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout):
+def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout, coverage_dir=None):
     name = VERILATOR_PREFIX + test["name"]
     log_path = os.path.join(log_dir, name + ".log")
     result = {"name": name, "timeout": False, "seconds": 0.0, "log": log_path}
@@ -186,6 +186,11 @@ def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout):
         result["log"] = build_log
         return result
     words = [os.path.abspath(binary), f"+verilator+seed+{test['seed']}"] + run_options
+    if coverage_dir:
+        data = os.path.abspath(os.path.join(coverage_dir, name + ".dat"))
+        if os.path.exists(data):
+            os.remove(data)
+        words.append(f"+verilator+coverage+file+{data}")
     code, _, output = run_command(words, root, log_path, timeout)
     result["reason"] = judge(code, output, timeout)
     result["timeout"] = code is None
@@ -266,6 +271,8 @@ def main():
                         help="Verilator command for the Verilator runs")
     parser.add_argument("--verilator-flags", default="",
                         help="extra Verilator build options, such as coverage")
+    parser.add_argument("--coverage-dir", default=None,
+                        help="folder for the coverage data of each Verilator run")
     parser.add_argument("--verilator-all", action="store_true",
                         help="run every test under Verilator, not only the listed reruns")
     parser.add_argument("--tests", default="dv/tests.txt")
@@ -303,6 +310,8 @@ def main():
         problems.append(f"no test to run in {args.tests}")
 
     os.makedirs(args.logs, exist_ok=True)
+    if args.coverage_dir:
+        os.makedirs(args.coverage_dir, exist_ok=True)
     builds = None
     if args.verilator is not None:
         # The first test of each build goes first, so the builds start
@@ -340,7 +349,8 @@ def main():
                                            args.root, args.logs, args.timeout))
             else:
                 futures.append(pool.submit(run_verilator_test, test, builds, args.root,
-                                           args.logs, args.timeout, args.build_timeout))
+                                           args.logs, args.timeout, args.build_timeout,
+                                           args.coverage_dir))
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name = result["name"]
