@@ -157,7 +157,7 @@ synth-units:
 # ============================================================================
 check-tools:
 	@status=0; \
-	for tool in $(TEAM_TOOLS) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON); do \
+	for tool in $(TEAM_TOOLS) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; status=1; }; \
 	done; \
 	exit $$status
