@@ -73,8 +73,8 @@ def code_points(points, pattern):
 # Exclusions
 # ============================================================================
 def read_exclusions(path):
-    """Return ([(file, line, kind or None, reason, text)], problems).
-    A line reads FILE:LINE [KIND]  # reason."""
+    """Return ([(file, first, last, kind or None, line number)], problems).
+    A line reads FILE:LINE[-LAST] [KIND]  # reason."""
     exclusions = []
     problems = []
     if not os.path.exists(path):
@@ -86,15 +86,17 @@ def read_exclusions(path):
             if not body:
                 continue
             words = body.split()
-            location = words[0].rpartition(":")
-            if not location[2].isdigit() or len(words) > 2:
-                problems.append(f"{path}:{number}: expected FILE:LINE [KIND]  # reason")
+            match = re.fullmatch(r"(.+):(\d+)(?:-(\d+))?", words[0])
+            if not match or len(words) > 2:
+                problems.append(f"{path}:{number}: expected FILE:LINE[-LAST] [KIND]  # reason")
                 continue
             if not reason.strip():
                 problems.append(f"{path}:{number}: exclusion without a reason")
                 continue
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
             kind = words[1] if len(words) == 2 else None
-            exclusions.append((location[0], int(location[2]), kind, reason.strip(), number))
+            exclusions.append((match.group(1), first, last, kind, number))
     return exclusions, problems
 
 
@@ -103,16 +105,17 @@ def apply_exclusions(merged, exclusions, path):
     that was hit, is a problem: the first has gone stale, and the second
     shows reachable logic."""
     problems = []
-    for file, line, kind, _, number in exclusions:
+    for file, first, last, kind, number in exclusions:
         keys = [key for key in merged
-                if key[0] == file and key[1] == line and kind in (None, key[3])]
+                if key[0] == file and first <= key[1] <= last and kind in (None, key[3])]
         if not keys:
-            problems.append(f"{path}:{number}: no coverage point at {file}:{line}"
+            problems.append(f"{path}:{number}: no coverage point at {file}:{first}"
+                            + (f"-{last}" if last != first else "")
                             + (f" of kind {kind}" if kind else ""))
             continue
         for key in keys:
             if merged[key][0] > 0:
-                problems.append(f"{path}:{number}: excluded point {file}:{line} {key[3]} "
+                problems.append(f"{path}:{number}: excluded point {file}:{key[1]} {key[3]} "
                                 f"was hit {merged[key][0]} times")
             del merged[key]
     return problems
@@ -241,7 +244,7 @@ def main():
               f"{bhit:>5}/{btotal:<5} {percent(bhit, btotal):5.1f}%")
     print(f"{'Total':<28} {line_hit:>5}/{line_all:<5} {percent(line_hit, line_all):5.1f}% "
           f"{branch_hit:>5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
-    print(f"excluded points: {len(exclusions)} lines of {args.exclusions}")
+    print(f"exclusions: {len(exclusions)} entries of {args.exclusions}")
 
     # Holes
     cache = {}
