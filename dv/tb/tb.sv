@@ -1232,6 +1232,7 @@ module tb;
   `include "tb_pfc_tests.svh"
   `include "tb_mcast_tests.svh"
   `include "tb_power_tests.svh"
+  `include "tb_cov_tests.svh"
 
   // ==========================================================================
   // Main
@@ -1282,6 +1283,7 @@ module tb;
         pfc_tests(test_name, found);
         if (!found) mcast_tests(test_name, found);
         if (!found) power_tests(test_name, found);
+        if (!found) cov_tests(test_name, found);
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
     endcase
