@@ -19,6 +19,7 @@ VERILATOR_FLAGS ?=
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS  = --coverage-line --coverage-user dv/coverage.vlt
+COVER_POINTS   ?= dv/cover_points.txt
 SLANG          ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
@@ -98,7 +99,7 @@ coverage:
 	if ls $(COVERAGE_DIR)/data/*.dat > /dev/null 2>&1 && \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat; then \
 	  $(PYTHON) dv/coverage_check.py $(COVERAGE_DIR)/merged.dat --files 'rtl/*' \
-	    --exclusions dv/coverage_exclusions.txt --cover-points dv/cover_points.txt \
+	    --exclusions dv/coverage_exclusions.txt --cover-points $(COVER_POINTS) \
 	    --holes $(COVERAGE_DIR)/holes.txt || status=1; \
 	else \
 	  echo "FAIL  coverage data missing or not merged"; status=1; \
