@@ -49,8 +49,8 @@ endtask
 // ============================================================================
 // Flush of a stormed queue while the holders keep sending copies
 // ============================================================================
-// Unlike mc_flush_shared, the holder ports are not stalled: other multicast
-// packets keep leaving them, so copy reads meet the walker's copy reads.
+// Unlike mc_flush_shared, the holder ports are not stalled. Other multicast
+// packets keep leaving them while the walker frees the flushed copies.
 task automatic test_cov_mc_flush_busy();
   string        name = "cov_mc_flush_busy";
   int           flushed_port = 2;
