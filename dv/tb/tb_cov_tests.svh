@@ -49,8 +49,9 @@ endtask
 // ============================================================================
 // Flush of a stormed queue while the holders keep sending copies
 // ============================================================================
-// Unlike mc_flush_shared, the holder ports are not stalled. Other multicast
-// packets keep leaving them while the walker frees the flushed copies.
+// Unlike mc_flush_shared, the holder MACs drain at once, so copies of other
+// multicast packets leave them in most cycles while the walker frees the
+// flushed copies, and the two copy reads meet.
 task automatic test_cov_mc_flush_busy();
   string        name = "cov_mc_flush_busy";
   int           flushed_port = 2;
@@ -63,6 +64,7 @@ task automatic test_cov_mc_flush_busy();
 
   watchdog_limit = cycle + 3000000;
   start_pfc_monitor();
+  set_mac_unlimited();
 
   // Copies parked on the paused port
   pause_rx[pause_bit] <= 1'b1;
