@@ -1234,6 +1234,7 @@ module tb;
   `include "tb_mcast_tests.svh"
   `include "tb_power_tests.svh"
   `include "tb_plan_tests.svh"
+  `include "tb_cov_tests.svh"
 
   // ==========================================================================
   // Main
@@ -1285,6 +1286,7 @@ module tb;
         if (!found) mcast_tests(test_name, found);
         if (!found) power_tests(test_name, found);
         if (!found) plan_tests(test_name, found);
+        if (!found) cov_tests(test_name, found);
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
     endcase
