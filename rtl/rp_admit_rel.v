@@ -63,12 +63,23 @@ module rp_admit_rel #(
   wire [ARITH_W-1:0] min_kept = min_w + min_add;
   wire [ARITH_W-1:0] min_left = min_w + shared_w + hdrm_w - rel_w + min_add;
 
+  // The picks are AND-OR selects rather than muxes, so synthesis keeps every
+  // sum in parallel with the split instead of sharing one adder behind it.
+  wire shared_take_left = ~hdrm_covers & shared_covers;
+  wire shared_take_add = ~hdrm_covers & ~shared_covers;
+  wire min_take_left = ~min_untouched & min_covers;
+  wire min_take_add = ~min_untouched & ~min_covers;
+
   // verilator lint_off UNUSEDSIGNAL
   // Counts stay below 2^CNT_W, so the top bits of the sums are zero.
-  wire [ARITH_W-1:0] hdrm_sum = hdrm_covers ? hdrm_left : hdrm_add;
-  wire [ARITH_W-1:0] shared_sum = hdrm_covers ? shared_kept :
-                                  shared_covers ? shared_left : shared_add;
-  wire [ARITH_W-1:0] min_sum = min_untouched ? min_kept : min_covers ? min_left : min_add;
+  wire [ARITH_W-1:0] hdrm_sum = ({ARITH_W{hdrm_covers}} & hdrm_left) |
+                                ({ARITH_W{~hdrm_covers}} & hdrm_add);
+  wire [ARITH_W-1:0] shared_sum = ({ARITH_W{hdrm_covers}} & shared_kept) |
+                                  ({ARITH_W{shared_take_left}} & shared_left) |
+                                  ({ARITH_W{shared_take_add}} & shared_add);
+  wire [ARITH_W-1:0] min_sum = ({ARITH_W{min_untouched}} & min_kept) |
+                               ({ARITH_W{min_take_left}} & min_left) |
+                               ({ARITH_W{min_take_add}} & min_add);
   // verilator lint_on UNUSEDSIGNAL
 
   assign next_hdrm = hdrm_sum[CNT_W-1:0];

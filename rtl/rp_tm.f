@@ -5,6 +5,10 @@ rp_reg_slice.v
 rp_free_cache.v
 rp_bank_read.v
 rp_admit_rel.v
+rp_admit_grp.v
+rp_admit_queue.v
+rp_admit_copy.v
+rp_admit_xoff.v
 rp_admit.v
 rp_bufmgr_grant.v
 rp_bufmgr_freelist.v

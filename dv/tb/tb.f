@@ -3,6 +3,9 @@
 -F rtl/rp_tm.f
 -F dv/models/models.f
 dv/checkers/rp_admit_chk.sv
+dv/checkers/rp_admit_grp_chk.sv
+dv/checkers/rp_admit_queue_chk.sv
+dv/checkers/rp_admit_copy_chk.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_mcast_chk.sv
 dv/checkers/rp_qmgr_chk.sv
