@@ -72,8 +72,9 @@ held for the plan as written.
 
 The changes below altered the architecture after the first landing: the
 scheduler was pipelined for the clock, the per-queue counters moved into
-register files, and the copy unit and its pool were built. Each was worked
-through with the cases below before it was taken.
+register files, the copy unit and its pool were built, and the admission group
+counters became a read-modify-write pipeline. Each was worked through with the
+cases below before it was taken.
 
 .. table:: Later change cases
 
@@ -98,4 +99,20 @@ through with the cases below before it was taken.
         RAM
    8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
         while the first copy of its packet is already appended                        a descriptor write is never refused
+   9    A charge or release reads its group in cycle c while another slot   High      Each update slot takes the counts written to its      top_random_2 (charge
+        writes that group at the end of c, and its own write in c + 1                 group in the previous cycle instead of the read       after a release),
+        undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  rp_admit_grp_chk;
+                                                                                                                                            top-level test to come
+                                                                                                                                            (release after a
+                                                                                                                                            charge)
+   10   A release in the update stage and the charge of the commit stage    High      The read stage compares the release's group with the  top_random_2,
+        hit one group, and both write it                                              group the commit stage holds in the next cycle (the   rp_admit_grp_chk
+                                                                                      decision's when the pipeline moves, its own when it
+                                                                                      stalls). A matching release is merged into the
+                                                                                      charge.
+   11   Decisions no longer see an ingress release that arrived in the      Medium    Rule in the specification (section 4.3): the group    top_min_crossing,
+        cycle after the request, because the update stage writes a cycle              counts show ingress releases up to cycle t and the    top_pfc_headroom,
+        later                                                                         shared total up to cycle t - 1                        top_pfc_line_rate
+   12   The precompute stage indexes alpha, mark level and drop mode of     Medium    Each destination port has its own registered one-hot  make synth-units,
+        144 queues with a computed queue number, too slow for one cycle               queue select, decoded in the profile stage            top_random_1
    ===  ==================================================================  ========  ====================================================  ======================

@@ -244,6 +244,8 @@ cycles is fixed by the rules below.
                                                           bit is set. A write after the apply bit is set may or may not be
                                                           in that copy, so software writes every quantum before applying.
    Two releases to one ingress group in one cycle         Both are applied.
+   Charge and ingress release of one group in adjacent    Both are applied. The later update works on the counts that the
+   cycles                                                 earlier one wrote.
    =====================================================  =================================================================
 
 6 Internal Channels

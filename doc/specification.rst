@@ -162,11 +162,24 @@ stalled cycle. Configuration registers are sampled as a request passes, so a
 request in flight while a register is written can see the old value or the new
 one.
 
-A release is registered as it arrives and applied in the next cycle. The
-decision of a request accepted in cycle t sees every release that arrived in
-cycle t + 1 or earlier, and during a stall also those of the stalled cycles.
-When a release and a charge meet on one group in one cycle, the release is
-taken from the stored counts first and the charge is placed after it.
+Egress and copy releases are registered as they arrive and applied in the
+next cycle. An ingress release takes one cycle more. It is registered in the
+cycle r of its arrival, its group's counts are read in cycle r + 1, and the
+new counts are written at the end of cycle r + 2. The decision of a request
+accepted in cycle t therefore sees in the group counts every ingress release
+that arrived in cycle t or earlier, and every egress release that arrived in
+cycle t + 1 or earlier. The shared total that it compares with is the value
+of SHARED_USED, which takes an ingress release off one cycle after the group
+counts (from cycle r + 4), so the total reflects the ingress releases that
+arrived in cycle t - 1 or earlier. During a stall the decision also sees the
+releases of the stalled cycles.
+
+The charge of a request is written to its group in the commit stage. When an
+ingress release is written to the same group in the same cycle, the release is
+taken from the stored counts first and the charge is placed after it. A charge
+or release that follows a write to its group in the next cycle takes the
+written counts, so updates that meet on one group in adjacent cycles are all
+kept.
 
 4.4 Drop and mark counting
 --------------------------
