@@ -4,6 +4,9 @@
 -F dv/models/models.f
 dv/checkers/rp_cover_pkg.sv
 dv/checkers/rp_admit_chk.sv
+dv/checkers/rp_admit_grp_chk.sv
+dv/checkers/rp_admit_queue_chk.sv
+dv/checkers/rp_admit_copy_chk.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_wbuf_chk.sv
 dv/checkers/rp_mcast_chk.sv
