@@ -31,3 +31,27 @@ synth_command = SYNTH_THREADS=$(JOBS) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4
 # Installed commands
 # ============================================================================
 TEAM_TOOLS    = gatesyn laypnr poppy eqcheck
+
+# ============================================================================
+# Layout
+# ============================================================================
+# The stock flow runs on the router with the synthesized netlist. The -o
+# options keep the flow from redoing its own synthesis.
+# $(call pnr_command,RUN,TOP,NETLIST,WORK_HOME)
+pnr_command   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk OPENROAD_EXE=$$(command -v laypnr) \
+                WORK_HOME=$(4) NUM_CORES=$(PNR_CORES) PNR_RUN=$(1) PNR_TOP=$(2) PNR_NETLIST=$(3) \
+                -o $(4)/results/asap7/$(1)/base/1_2_yosys.v -o $(4)/results/asap7/$(1)/base/1_2_yosys.sdc
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+# $(call equiv_command,TOP,FILELIST,NETLIST,WORKDIR,LIBERTY FILES)
+equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+# Cell models run without their specify blocks, from X.
+GLS_RUN       = poppy sim --stop-after-errors 20 -nospecify --timescale 1ns/1ps $(addprefix -v ,$(GLS_CELLS)) \
+                -f {filelist} --top {top} --seed {seed}
