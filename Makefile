@@ -34,13 +34,30 @@ SLOW_LIBS       = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.lib \
                   $(LIB_DIR)/fakeregfile_64x64.lib
 
+# Layout runs: the formal build whole, then units at build A sizes
+PNR_RUNS       ?= build_formal rp_mcast rp_bufmgr rp_pfcwd rp_deq
+PNR_CORES      ?= 4
+PNR_WORK        = $(abspath $(BUILD_DIR)/pnr)
+
+# Gate-level simulation of build A
+GLS_NETLIST     = $(BUILD_DIR)/synth/build_a/rp_tm.v
+GLS_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
+GLS_TIMEOUT    ?= 7200
+
+# Top and file list of a layout run: build_* is a whole build, else a unit
+# at build A sizes. $(call run_setup,RUN) sets top and list in the shell.
+run_setup = case $(1) in \
+              build_*) top=$(TOP); list=rtl/$(1).f ;; \
+              *) top=$(1); list=rtl/build_a.f ;; \
+            esac
+
 # One check: prints PASS or FAIL with its name and sets status on failure.
 # $(call check,NAME,LOG,COMMAND)
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
 .PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth synth-units \
-        check-tools clean
+        pnr eqcheck gls check-tools clean
 
 # ============================================================================
 # Lint
@@ -131,6 +148,60 @@ synth-units:
 	  test -f $(BUILD_DIR)/synth/$$unit/summary.txt && cat $(BUILD_DIR)/synth/$$unit/summary.txt; \
 	done; \
 	exit $$status
+
+# ============================================================================
+# Layout, equivalence and gate-level tests
+# ============================================================================
+# Each run is synthesized, laid out from scratch and checked. The layout
+# settings are in syn/pnr.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(call run_setup,$$run); \
+	  start=$$(date +%s); \
+	  results=$(PNR_WORK)/results/asap7/$$run/base; \
+	  for folder in results logs reports objects; do rm -rf $(PNR_WORK)/$$folder/asap7/$$run; done; \
+	  mkdir -p $(BUILD_DIR)/synth/$$run $$results; \
+	  if $(call synth_command,$$top,$$list,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$run,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	       > $(BUILD_DIR)/synth/$$run/synth.log 2>&1 \
+	     && cp $(BUILD_DIR)/synth/$$run/$$top.v $$results/1_2_yosys.v \
+	     && cp syn/pnr/rp_pnr.sdc $$results/1_2_yosys.sdc \
+	     && $(call pnr_command,$$run,$$top,$(CURDIR)/$(BUILD_DIR)/synth/$$run/$$top.v,$(PNR_WORK)) \
+	       > $(PNR_WORK)/$$run.log 2>&1; then \
+	    $(PYTHON) syn/pnr/check_pnr.py $$run $(PNR_WORK)/reports/asap7/$$run/base \
+	      $(PNR_WORK)/logs/asap7/$$run/base || status=1; \
+	  else \
+	    echo "FAIL  $$run  synthesis or layout stopped, see $(PNR_WORK)/$$run.log"; status=1; \
+	  fi; \
+	  echo "      $$run took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	exit $$status
+
+# Routed netlists of make pnr against their RTL
+eqcheck:
+	@mkdir -p $(BUILD_DIR)/eqcheck
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(call run_setup,$$run); \
+	  $(call check,eqcheck $$run,$(BUILD_DIR)/eqcheck/$$run.log,\
+	    $(call equiv_command,$$top,$$list,$(PNR_WORK)/results/asap7/$$run/base/6_final.v,\
+	    $(BUILD_DIR)/eqcheck/$$run,$(SLOW_LIBS))); \
+	  tail -1 $(BUILD_DIR)/eqcheck/$$run.log; \
+	done; \
+	exit $$status
+
+# Build A netlist of make synth in the simulator, with the RAM models
+gls:
+	@test -f $(GLS_NETLIST) || { echo "$(GLS_NETLIST) is missing, run make synth first"; exit 1; }
+	@test -z "$$(find rtl -newer $(GLS_NETLIST) -name '*.v*')" || \
+	  { echo "rtl/ is newer than $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gls
+	@sed 's/^module rp_tm(/module rp_tm_gates(/' $(GLS_NETLIST) > $(BUILD_DIR)/gls/rp_tm_gates.v
+	@grep -q '^module rp_tm_gates(' $(BUILD_DIR)/gls/rp_tm_gates.v || \
+	  { echo "no module rp_tm in $(GLS_NETLIST)"; exit 1; }
+	@$(PYTHON) dv/run_tests.py --sim '$(GLS_RUN)' --tests dv/gls/tests.txt \
+	  --known dv/known_issues.txt --logs $(BUILD_DIR)/gls/tests --jobs 2 --timeout $(GLS_TIMEOUT)
 
 # ============================================================================
 # Housekeeping

@@ -1,0 +1,31 @@
+# ============================================================================
+# rp_pnr.sdc : clock and port timing for layout runs
+# ============================================================================
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+
+# ============================================================================
+# Clock
+# ============================================================================
+set clock_period     2600
+set input_delay_max  500
+set input_delay_min  50
+set output_delay_max 500
+set output_delay_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# ============================================================================
+# Ports
+# ============================================================================
+set clock_port  [get_ports clk]
+set reset_port  [get_ports rst_n]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+
+set_input_delay  -clock clk -max $input_delay_max  $data_inputs
+set_input_delay  -clock clk -min $input_delay_min  $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# The reset net has no buffers before placement, so it is a false path up to
+# global placement. The placement hook removes this exception.
+set_false_path -from $reset_port
