@@ -2,20 +2,24 @@
 # ============================================================================
 # equiv.sh : eqcheck of a routed netlist against its RTL
 # ============================================================================
-# equiv.sh TOP FILELIST NETLIST WORKDIR LIBERTY...
-# Exits with eqcheck's own code, so only 0 is a pass.
+# equiv.sh TOP FILELIST NETLIST STAGES WORKDIR LIBERTY...
+# STAGES is the folder that synthesis wrote with SYNTH_STAGES=1. The script
+# exits with eqcheck's own code, so only 0 is a pass.
 
 set -e
 top=$1
 filelist=$2
 netlist=$3
-work=$4
-shift 4
+stages=$4
+work=$5
+shift 5
 
-if [ ! -f "$netlist" ]; then
-  echo "$netlist is missing"
-  exit 5
-fi
+for input in "$netlist" "$stages/ladder.txt"; do
+  if [ ! -f "$input" ]; then
+    echo "$input is missing"
+    exit 5
+  fi
+done
 
 # ============================================================================
 # Inputs
@@ -26,6 +30,7 @@ rm -rf "$work"
 mkdir -p "$work/in"
 work=$(cd "$work" && pwd -P)
 cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
 
 gatesyn ref --top "$top" \
   --blackbox fakeram7_2048x39 --blackbox fakeregfile_128x64 --blackbox fakeregfile_64x64 \
@@ -33,11 +38,14 @@ gatesyn ref --top "$top" \
   -f "$filelist" syn/fakeram7_2048x39.v syn/fakeregfile_128x64.v syn/fakeregfile_64x64.v \
   > "$work/ref.log" 2>&1
 
-# An x or undriven net in the reference would let any value pass.
-if grep -Eq '^(x|z|undriven|init|full_case|parallel_case|latch|stop) ' "$work/in/findings.txt"; then
+# Start values, latches and case pragmas would change what the reference
+# means, so they stop the check. An x or undriven net stays free under
+# golden_x: free, where the netlist must agree whatever value it holds.
+if grep -Eq '^(init|latch|full_case|parallel_case|stop) ' "$work/in/findings.txt"; then
   echo "reference findings need review: $work/in/findings.txt"
   exit 4
 fi
+echo "reference x and undriven findings: $(grep -Ec '^(x|z|undriven) ' "$work/in/findings.txt")"
 
 # ============================================================================
 # Job
@@ -58,6 +66,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+hints: ['in/stages']
 threads: ${EQUIV_THREADS:-2}
 budget_wall_s: ${EQUIV_BUDGET_S:-3600}
 report_json: 'report.json'

@@ -68,7 +68,13 @@ read_sdc $sdc
 # ============================================================================
 # Build
 # ============================================================================
-synthesize -effort 2
+# SYNTH_STAGES=1 also writes the inner stages that guide the equivalence
+# check. They leave the netlist as it is.
+set build_options [list -effort 2]
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES)} {
+  lappend build_options -stages $outdir/stages
+}
+synthesize {*}$build_options
 write_netlist $outdir/$top.v
 
 # ============================================================================

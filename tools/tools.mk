@@ -46,8 +46,12 @@ pnr_command   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # ============================================================================
 # Equivalence
 # ============================================================================
-# $(call equiv_command,TOP,FILELIST,NETLIST,WORKDIR,LIBERTY FILES)
-equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+# Synthesis for layout also writes the stages that guide the check.
+# $(call pnr_synth_command,TOP,FILELIST,SDC,OUTDIR,LIBERTY FILES)
+pnr_synth_command = SYNTH_STAGES=1 $(call synth_command,$(1),$(2),$(3),$(4),$(5))
+
+# $(call equiv_command,TOP,FILELIST,NETLIST,STAGES,WORKDIR,LIBERTY FILES)
+equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # ============================================================================
 # Gate-level simulation
