@@ -163,7 +163,7 @@ pnr:
 	  results=$(PNR_WORK)/results/asap7/$$run/base; \
 	  for folder in results logs reports objects; do rm -rf $(PNR_WORK)/$$folder/asap7/$$run; done; \
 	  mkdir -p $(BUILD_DIR)/synth/$$run $$results; \
-	  if $(call synth_command,$$top,$$list,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$run,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  if $(call pnr_synth_command,$$top,$$list,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$run,$(SLOW_LIBS) $(MACRO_LIBS)) \
 	       > $(BUILD_DIR)/synth/$$run/synth.log 2>&1 \
 	     && cp $(BUILD_DIR)/synth/$$run/$$top.v $$results/1_2_yosys.v \
 	     && cp syn/pnr/rp_pnr.sdc $$results/1_2_yosys.sdc \
@@ -186,7 +186,7 @@ eqcheck:
 	  $(call run_setup,$$run); \
 	  $(call check,eqcheck $$run,$(BUILD_DIR)/eqcheck/$$run.log,\
 	    $(call equiv_command,$$top,$$list,$(PNR_WORK)/results/asap7/$$run/base/6_final.v,\
-	    $(BUILD_DIR)/eqcheck/$$run,$(SLOW_LIBS))); \
+	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/eqcheck/$$run,$(SLOW_LIBS))); \
 	  tail -1 $(BUILD_DIR)/eqcheck/$$run.log; \
 	done; \
 	exit $$status

@@ -43,6 +43,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The scheduler alone has some 6,800 pins, which need a wider die edge than
+# its cells do.
+ifeq ($(PNR_RUN),rp_sched)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY    = 0.45
+endif
+
 # ============================================================================
 # Reset timing
 # ============================================================================
