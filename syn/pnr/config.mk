@@ -44,10 +44,11 @@ export CORE_MARGIN      = 2
 export PLACE_DENSITY    ?= 0.60
 
 # The scheduler alone has some 6,800 pins, which need a wider die edge than
-# its cells do.
+# its cells do, and a second hold repair for its configuration inputs.
 ifeq ($(PNR_RUN),rp_sched)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY    = 0.45
+export POST_CTS_TCL     = $(abspath $(PNR_DIR)repair_hold.tcl)
 endif
 
 # ============================================================================
