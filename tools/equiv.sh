@@ -66,6 +66,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 1
 hints: ['in/stages']
 threads: ${EQUIV_THREADS:-2}
 budget_wall_s: ${EQUIV_BUDGET_S:-3600}
