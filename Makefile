@@ -57,7 +57,7 @@ check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
 .PHONY: lint format-check format test test-verilator mutants tb-verilator elab synth synth-units \
-        pnr eqcheck gls check-tools clean
+        pnr equiv gls check-tools clean
 
 # ============================================================================
 # Lint
@@ -179,15 +179,15 @@ pnr:
 	exit $$status
 
 # Routed netlists of make pnr against their RTL
-eqcheck:
-	@mkdir -p $(BUILD_DIR)/eqcheck
+equiv:
+	@mkdir -p $(BUILD_DIR)/equiv
 	@status=0; \
 	for run in $(PNR_RUNS); do \
 	  $(call run_setup,$$run); \
-	  $(call check,eqcheck $$run,$(BUILD_DIR)/eqcheck/$$run.log,\
+	  $(call check,equiv $$run,$(BUILD_DIR)/equiv/$$run.log,\
 	    $(call equiv_command,$$top,$$list,$(PNR_WORK)/results/asap7/$$run/base/6_final.v,\
-	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/eqcheck/$$run,$(SLOW_LIBS))); \
-	  tail -1 $(BUILD_DIR)/eqcheck/$$run.log; \
+	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/equiv/$$run,$(SLOW_LIBS))); \
+	  tail -1 $(BUILD_DIR)/equiv/$$run.log; \
 	done; \
 	exit $$status
 
