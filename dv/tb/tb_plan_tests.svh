@@ -174,11 +174,12 @@ end
 
 task automatic sat_preload(int gq, logic [31:0] value);
 `ifndef RP_TB_BUILD_B
-  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.mem[gq] = {
+  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0]
+      .g_big.u_macro.u_model.mem[gq] = {
     value, value
   };
-  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0].g_big.u_macro.u_model.written[gq] =
-      '1;
+  dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0]
+      .g_big.u_macro.u_model.written[gq] = '1;
 `endif
 endtask
 
