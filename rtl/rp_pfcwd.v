@@ -110,20 +110,35 @@ module rp_pfcwd #(
   // ==========================================================================
   // Scan pointer
   // ==========================================================================
-  reg  [    PORT_W-1:0] scan_port_reg;
-  reg  [     QID_W-1:0] scan_queue_reg;
-  reg  [SLOW_GAP_W-1:0] gap_reg;
-  reg  [    NUM_PG-1:0] sticky_reg;
-  wire                  fast_scan;
-  wire                  gap_en;
-  wire                  visit;
-  wire                  scan_first;
-  wire                  scan_last;
-  wire [      GQ_W-1:0] scan_global;
-  wire [      GQ_W-1:0] scan_port_wide;
+  reg     [    PORT_W-1:0] scan_port_reg;
+  reg     [     QID_W-1:0] scan_queue_reg;
+  reg     [SLOW_GAP_W-1:0] gap_reg;
+  reg     [    NUM_PG-1:0] sticky_reg;
+  wire                     fast_scan;
+  wire                     gap_en;
+  wire                     visit;
+  wire                     scan_first;
+  wire                     scan_last;
+  wire    [      GQ_W-1:0] scan_global;
+  wire    [      GQ_W-1:0] scan_port_wide;
 
-  // One queue a cycle while a lossless priority is paused, else one per 16
-  assign fast_scan      = |(sticky_reg & lossless_pg);
+  // One queue a cycle while a lossless priority is paused, else one per 16.
+  // The live pause counts as well as the sticky bits, so the scan speeds up in
+  // the cycle the pause starts and makes up for the cycle of the visit
+  // pipeline. Ports are folded per priority first, so that the lossless mask,
+  // a late input, meets only eight bits.
+  reg     [  NUM_PRIO-1:0] held_prio;
+
+  integer                  fold;
+  always @(*) begin
+    held_prio = {NUM_PRIO{1'b0}};
+    for (fold = 0; fold < NUM_PORTS; fold = fold + 1) begin
+      held_prio = held_prio | sticky_reg[fold*NUM_PRIO+:NUM_PRIO] |
+          pause_rx[fold*NUM_PRIO+:NUM_PRIO];
+    end
+  end
+
+  assign fast_scan      = |(held_prio & cfg_lossless_mask);
   assign visit          = fast_scan | (gap_reg == SLOW_GAP_LAST);
   assign gap_en         = ~fast_scan | (gap_reg != {SLOW_GAP_W{1'b0}});
   assign scan_first     = (scan_queue_reg == {QID_W{1'b0}});
@@ -201,7 +216,7 @@ module rp_pfcwd #(
   end
 
   // ==========================================================================
-  // Visit
+  // Visit read
   // ==========================================================================
   reg  [ NUM_QUEUES-1:0] dropmode_reg;
   wire [ NUM_QUEUES-1:0] stamp_valid;
@@ -214,23 +229,11 @@ module rp_pfcwd #(
   wire                   scan_paused;
   wire                   scan_lossless;
   wire                   scan_backlog;
-  wire                   scan_flushing;
   wire                   scan_dropmode;
-  wire                   scan_stamped;
   wire                   scan_picked;
-  wire [     TIME_W-1:0] scan_age;
-  wire                   watch;
-  wire                   storm;
-  wire                   restore;
-  wire                   stamp_load;
-  wire                   stamp_keep;
-  wire                   quiet;
-  wire                   restore_due;
-  wire                   restore_hold;
-  wire [     TIME_W-1:0] stamp_data;
 
   assign scan_prio = cfg_prio_map[scan_queue_reg*PRIO_W+:PRIO_W];
-  assign scan_paused = sticky_port[scan_prio];
+  assign scan_paused = sticky_port[scan_prio] | pause_port[scan_prio];
   assign scan_lossless = cfg_lossless_mask[scan_prio];
 
   always @(*) begin
@@ -244,29 +247,72 @@ module rp_pfcwd #(
     stamped_padded[NUM_QUEUES-1:0]  = stamp_valid;
   end
 
-  assign scan_backlog = backlog_padded[scan_global];
-  assign scan_flushing = flushing_padded[scan_global];
+  assign scan_backlog  = backlog_padded[scan_global];
   assign scan_dropmode = dropmode_padded[scan_global];
-  assign scan_stamped = stamped_padded[scan_global];
-  assign scan_picked = pick_valid & (pick_queue == scan_global);
-  assign scan_age = time_reg - stamp_value[scan_global];
+  assign scan_picked   = pick_valid & (pick_queue == scan_global);
 
-  // Outside drop mode the stamp marks the start of the pause, in drop mode
-  // the start of the pause-free time.
-  assign watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
-      ~scan_picked;
-  assign quiet = scan_dropmode & ~scan_paused;
-  assign storm = watch & scan_stamped & (scan_age >= cfg_wd_detect);
-  assign restore_due = quiet & scan_stamped & (scan_age >= cfg_wd_restore);
-  assign restore = restore_due & ~scan_flushing;
-  assign stamp_keep = scan_stamped & ~storm & ~restore & (watch | quiet);
+  // The visited queue is read into the visit registers and decided on in the
+  // next cycle. Outside drop mode the stamp marks the start of the pause, in
+  // drop mode the start of the pause-free time.
+  reg              visit_valid_reg;
+  reg [  GQ_W-1:0] visit_queue_reg;
+  reg              visit_watch_reg;
+  reg              visit_quiet_reg;
+  reg              visit_flushing_reg;
+  reg              visit_stamped_reg;
+  reg [TIME_W-1:0] visit_stamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) visit_valid_reg <= 1'b0;
+    else if (visit | visit_valid_reg) visit_valid_reg <= visit;
+  end
+
+  always @(posedge clk) begin
+    if (visit) begin
+      visit_queue_reg <= scan_global;
+      visit_watch_reg    <= cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog &
+          scan_paused & ~scan_picked;
+      visit_quiet_reg <= scan_dropmode & ~scan_paused;
+      visit_flushing_reg <= flushing_padded[scan_global];
+      visit_stamped_reg <= stamped_padded[scan_global];
+      visit_stamp_reg <= stamp_value[scan_global];
+    end
+  end
+
+  // ==========================================================================
+  // Visit decision
+  // ==========================================================================
+  wire              visit_picked;
+  wire [TIME_W-1:0] visit_age;
+  wire              watch;
+  wire              storm;
+  wire              restore;
+  wire              restore_due;
+  wire              restore_hold;
+  wire              stamp_load;
+  wire              stamp_keep;
+  wire [TIME_W-1:0] stamp_data;
+
+  // A pick or a disable in the cycle between read and write still drops the
+  // stamp, as it would at once outside the pipeline.
+  assign visit_picked = pick_valid & (pick_queue == visit_queue_reg);
+  assign watch = visit_watch_reg & cfg_wd_enable & ~visit_picked;
+  assign visit_age = time_reg - visit_stamp_reg;
+  assign storm = visit_valid_reg & watch & visit_stamped_reg & (visit_age >= cfg_wd_detect);
+  assign restore_due = visit_valid_reg & visit_quiet_reg & visit_stamped_reg &
+      (visit_age >= cfg_wd_restore);
+  assign restore = restore_due & ~visit_flushing_reg;
+  assign stamp_keep = visit_stamped_reg & ~storm & ~restore & (watch | visit_quiet_reg);
 
   // A restore held back by its flush moves the stamp up to exactly the
   // restore time ago. The age then never passes the restore time by more
   // than one scan, so it cannot wrap however long the flush waits.
-  assign restore_hold = restore_due & scan_flushing;
-  assign stamp_load = (~scan_stamped & (watch | quiet)) | restore_hold;
-  assign stamp_data = restore_hold ? time_reg - cfg_wd_restore : time_reg;
+  assign restore_hold = restore_due & visit_flushing_reg;
+  assign stamp_load = (~visit_stamped_reg & (watch | visit_quiet_reg)) | restore_hold;
+
+  // Only a held restore loads over a valid stamp, so the stamp flag selects
+  // the data and the age compare drives the enables alone.
+  assign stamp_data = visit_stamped_reg ? time_reg - cfg_wd_restore : time_reg;
 
   // ==========================================================================
   // Per-queue state
@@ -287,7 +333,7 @@ module rp_pfcwd #(
 
       reg  [  TIME_W-1:0] stamp_reg;
       reg                 valid_reg;
-      wire                visit_here;
+      wire                write_here;
       wire                pick_here;
       wire                disabled_here;
       wire                valid_next;
@@ -295,11 +341,11 @@ module rp_pfcwd #(
       wire [  PRIO_W-1:0] prio;
       wire [NUM_PRIO-1:0] port_paused;
 
-      assign visit_here = visit & (scan_global == queue);
+      assign write_here = visit_valid_reg & (visit_queue_reg == queue);
       assign pick_here = pick_valid & (pick_queue == queue) & ~dropmode_reg[queue];
       assign disabled_here = ~cfg_wd_enable & ~dropmode_reg[queue] & valid_reg;
-      assign valid_next = visit_here & (stamp_load | stamp_keep);
-      assign valid_en = visit_here | pick_here | disabled_here;
+      assign valid_next = write_here & (stamp_load | stamp_keep);
+      assign valid_en = write_here | pick_here | disabled_here;
       assign prio = cfg_prio_map[INDEX*PRIO_W+:PRIO_W];
 
       always @(posedge clk) begin
@@ -309,11 +355,11 @@ module rp_pfcwd #(
 
       always @(posedge clk) begin
         if (!rst_n) stamp_reg <= {TIME_W{1'b0}};
-        else if (visit_here & stamp_load) stamp_reg <= stamp_data;
+        else if (write_here & stamp_load) stamp_reg <= stamp_data;
       end
 
-      assign dropmode_next[queue] = (visit_here & storm) |
-          (dropmode_reg[queue] & ~(visit_here & restore));
+      assign dropmode_next[queue] = (write_here & storm) |
+          (dropmode_reg[queue] & ~(write_here & restore));
       assign port_paused = paused_pg[PORT*NUM_PRIO+:NUM_PRIO];
       assign paused_next[queue] = port_paused[prio] & ~dropmode_next[queue];
       assign stamp_value[queue] = stamp_reg;
@@ -331,7 +377,7 @@ module rp_pfcwd #(
 
   always @(posedge clk) begin
     if (!rst_n) dropmode_reg <= {NUM_QUEUES{1'b0}};
-    else if (visit) dropmode_reg <= dropmode_next;
+    else if (visit_valid_reg) dropmode_reg <= dropmode_next;
   end
 
   reg  [NUM_QUEUES-1:0] paused_reg;
@@ -352,7 +398,7 @@ module rp_pfcwd #(
   reg  [GQ_W-1:0] event_queue_reg;
   wire            event_en;
 
-  assign event_en = storm_reg | restore_reg | (visit & (storm | restore));
+  assign event_en = storm_reg | restore_reg | storm | restore;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,9 +406,9 @@ module rp_pfcwd #(
       restore_reg     <= 1'b0;
       event_queue_reg <= {GQ_W{1'b0}};
     end else if (event_en) begin
-      storm_reg       <= visit & storm;
-      restore_reg     <= visit & restore;
-      event_queue_reg <= scan_global;
+      storm_reg       <= storm;
+      restore_reg     <= restore;
+      event_queue_reg <= visit_queue_reg;
     end
   end
 

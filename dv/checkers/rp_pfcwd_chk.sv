@@ -30,7 +30,11 @@ module rp_pfcwd_chk #(
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_storm,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_restore,
     input logic                                         fast_scan,
-    input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] scan_global
+    input logic                                         visit,
+    input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] scan_global,
+    input logic                                         visit_valid_reg,
+    input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] visit_queue_reg,
+    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] stamp_valid
 );
 
   // Shared width table, not every entry is used here
@@ -95,6 +99,37 @@ module rp_pfcwd_chk #(
       q_flush_pending
   )) == '0)
   else $error("rp_pfcwd: restore while the flush is pending");
+
+  // ==========================================================================
+  // Visit pipeline
+  // ==========================================================================
+  a_visit_write :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_valid_reg |-> $past(
+      visit
+  ) && visit_queue_reg == $past(
+      scan_global
+  ))
+  else $error("rp_pfcwd: visit written without its read, or to another queue");
+
+  a_visit_read :
+  assert property (@(posedge clk) disable iff (!rst_n) visit |=> visit_valid_reg)
+  else $error("rp_pfcwd: visit read without its write");
+
+  // A pick meets the visit of its queue in the read or the write cycle, and
+  // the write must not bring back the stamp that the pick dropped.
+  a_pick_drops_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && {1'b0, pick_queue} < QUEUE_COUNT && !q_dropmode[pick_queue] |=>
+      !stamp_valid[$past(
+      pick_queue
+  )])
+  else $error("rp_pfcwd: stamp of queue %0d kept over a pick", $past(pick_queue));
+
+  a_disable_drops_stamps :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_wd_enable |=> (stamp_valid & ~$past(
+      q_dropmode
+  )) == '0)
+  else $error("rp_pfcwd: stamp kept with the watchdog disabled");
 
   a_no_storm_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(cfg_wd_enable) |-> evt_q_storm == '0)
@@ -177,11 +212,16 @@ module rp_pfcwd_chk #(
           evt_q_storm[q] && since_setting > since_idle |-> since_idle >= detect_earliest)
       else $error("rp_pfcwd: queue %0d stormed %0d cycles after a pick or empty", q, since_idle);
 
+      // The visit reads the queue two cycles before its storm event
       logic watched_before;
-      always_ff @(posedge clk) watched_before <= lossless && q_nonempty[q];
+      logic watched_read;
+      always_ff @(posedge clk) begin
+        watched_before <= lossless && q_nonempty[q];
+        watched_read   <= watched_before;
+      end
 
       a_storm_watched :
-      assert property (@(posedge clk) disable iff (!rst_n) evt_q_storm[q] |-> watched_before)
+      assert property (@(posedge clk) disable iff (!rst_n) evt_q_storm[q] |-> watched_read)
       else $error("rp_pfcwd: storm of queue %0d that was not lossless and backlogged", q);
 
       a_restore_early :
@@ -273,5 +313,9 @@ bind rp_tm rp_pfcwd_chk #(
     .evt_q_storm      (evt_q_storm),
     .evt_q_restore    (evt_q_restore),
     .fast_scan        (u_pfcwd.fast_scan),
-    .scan_global      (u_pfcwd.scan_global)
+    .visit            (u_pfcwd.visit),
+    .scan_global      (u_pfcwd.scan_global),
+    .visit_valid_reg  (u_pfcwd.visit_valid_reg),
+    .visit_queue_reg  (u_pfcwd.visit_queue_reg),
+    .stamp_valid      (u_pfcwd.stamp_valid)
 );
