@@ -15,6 +15,9 @@ rp_bufmgr.v
 rp_mcast_free.v
 rp_mcast_link.v
 rp_mcast.v
+rp_qmgr_queue.v
+rp_qmgr_prefetch.v
+rp_qmgr_flush.v
 rp_qmgr.v
 rp_deq_arb.v
 rp_deq_ctx.v

@@ -362,4 +362,10 @@ bind rp_qmgr rp_qmgr_chk #(
     .CLASS_GROUPS   (CLASS_GROUPS),
     .NUM_CELLS      (NUM_CELLS),
     .COPY_ENTRIES   (COPY_ENTRIES)
-) u_chk (.*);
+) u_chk (
+    .*,
+    .rsp_tag_valid_reg(u_prefetch.rsp_tag_valid_reg),
+    .rsp_tag_copy_reg (u_prefetch.rsp_tag_copy_reg),
+    .drop_queue_reg   (u_flush.drop_queue_reg),
+    .drop_left_reg    (u_flush.drop_left_reg)
+);

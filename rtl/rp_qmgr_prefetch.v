@@ -1,0 +1,182 @@
+// ============================================================================
+// rp_qmgr_prefetch.v : successor prefetch arbiter and response tags
+// ============================================================================
+`include "rp_tm_defs.vh"
+
+module rp_qmgr_prefetch #(
+    parameter NUM_PORTS       = 18,
+    parameter QUEUES_PER_PORT = 8,
+    parameter CLASS_GROUPS    = 4,
+    parameter NUM_CELLS       = 16384,
+    parameter COPY_ENTRIES    = 4096
+) (
+    clk,
+    rst_n,
+    head_qd,
+    pf_want,
+    m_lpf_valid,
+    m_lpf_ready,
+    m_lpf_cell,
+    m_lpf_rsp_valid,
+    m_lpf_rsp_data,
+    m_cpf_valid,
+    m_cpf_ready,
+    m_cpf_copy,
+    m_cpf_rsp_valid,
+    m_cpf_rsp_qd,
+    pf_present,
+    pf_fire_dec,
+    pf_hold_dec,
+    rsp_dec,
+    rsp_qd
+);
+
+  // The shared width list and helpers are included whole, so some go unused.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "rp_tm_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "rp_qmgr_func.vh"
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_n;
+
+  // queue state
+  input  wire [NUM_QUEUES*QD_W-1:0] head_qd;
+  input  wire [NUM_QUEUES-1:0]      pf_want;
+
+  // read channels
+  output wire                       m_lpf_valid;
+  input  wire                       m_lpf_ready;
+  output wire [CELL_W-1:0]          m_lpf_cell;
+  input  wire                       m_lpf_rsp_valid;
+  input  wire [LINK_W-1:0]          m_lpf_rsp_data;
+  output wire                       m_cpf_valid;
+  input  wire                       m_cpf_ready;
+  output wire [COPY_W-1:0]          m_cpf_copy;
+  input  wire                       m_cpf_rsp_valid;
+  input  wire [QD_W-1:0]            m_cpf_rsp_qd;
+
+  // per-queue request and response
+  output wire [NUM_QUEUES-1:0]      pf_present;
+  output wire [NUM_QUEUES-1:0]      pf_fire_dec;
+  output wire [NUM_QUEUES-1:0]      pf_hold_dec;
+  output wire [NUM_QUEUES-1:0]      rsp_dec;
+  output wire [QD_W-1:0]            rsp_qd;
+  // verilog_format: on
+
+  localparam [NUM_QUEUES-1:0] QUEUE_ONE = {{(NUM_QUEUES - 1) {1'b0}}, 1'b1};
+  localparam RSP_LAT = `RP_LINK_RD_LAT;
+
+  // ==========================================================================
+  // Arbiter
+  // ==========================================================================
+  // A request goes out straight from the arbiter. One that is not taken at
+  // once is parked in the hold register and presented from there until it
+  // is, so the arbiter may move on meanwhile without changing the payload.
+  reg                      pf_hold_valid_reg;
+  reg     [      GQ_W-1:0] pf_hold_queue_reg;
+  reg     [      ID_W-1:0] pf_hold_addr_reg;
+  reg                      pf_hold_copy_reg;
+  reg     [NUM_QUEUES-1:0] pf_mask_reg;
+
+  wire                     pf_any = |pf_want;
+  wire                     pf_commit = ~pf_hold_valid_reg & pf_any;
+
+  // round robin over the queues that want a read
+  // Both candidates are looked up and the pointer choice comes last, which
+  // keeps the wide OR of the masked requests off the address path.
+  wire    [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
+  wire                     pf_use_masked = |pf_masked;
+  wire    [NUM_QUEUES-1:0] pf_first_masked = first_set(pf_masked);
+  wire    [NUM_QUEUES-1:0] pf_first_any = first_set(pf_want);
+  wire    [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
+
+  reg     [      ID_W-1:0] pf_masked_addr;
+  reg     [      ID_W-1:0] pf_any_addr;
+  reg                      pf_masked_copy;
+  reg                      pf_any_copy;
+
+  integer                  f;
+  always @* begin
+    pf_masked_addr = {ID_W{1'b0}};
+    pf_any_addr    = {ID_W{1'b0}};
+    pf_masked_copy = 1'b0;
+    pf_any_copy    = 1'b0;
+    for (f = 0; f < NUM_QUEUES; f = f + 1) begin
+      pf_masked_addr = pf_masked_addr |
+          (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_masked[f]}});
+      pf_any_addr = pf_any_addr | (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_any[f]}});
+      pf_masked_copy = pf_masked_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_masked[f]);
+      pf_any_copy = pf_any_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_any[f]);
+    end
+  end
+
+  wire [ID_W-1:0] pf_pick_addr = pf_use_masked ? pf_masked_addr : pf_any_addr;
+  wire            pf_pick_copy = pf_use_masked ? pf_masked_copy : pf_any_copy;
+
+  // ==========================================================================
+  // Request
+  // ==========================================================================
+  wire            pf_out_valid = pf_hold_valid_reg | pf_any;
+  wire [GQ_W-1:0] pf_out_queue = pf_hold_valid_reg ? pf_hold_queue_reg : encode(pf_pick);
+  wire [ID_W-1:0] pf_out_addr = pf_hold_valid_reg ? pf_hold_addr_reg : pf_pick_addr;
+  wire            pf_out_copy = pf_hold_valid_reg ? pf_hold_copy_reg : pf_pick_copy;
+
+  assign m_lpf_valid = rst_n & pf_out_valid & ~pf_out_copy;
+  assign m_lpf_cell  = pf_out_addr[CELL_W-1:0];
+  assign m_cpf_valid = rst_n & pf_out_valid & pf_out_copy;
+  assign m_cpf_copy  = pf_out_addr[COPY_W-1:0];
+
+  wire pf_fire = (m_lpf_valid & m_lpf_ready) | (m_cpf_valid & m_cpf_ready);
+
+  assign pf_hold_dec = (QUEUE_ONE << pf_hold_queue_reg) & {NUM_QUEUES{pf_hold_valid_reg}};
+  assign pf_present  = pf_hold_dec | (pf_pick & {NUM_QUEUES{pf_commit}});
+  assign pf_fire_dec = pf_present & {NUM_QUEUES{pf_fire}};
+
+  always @(posedge clk)
+    if (!rst_n) pf_hold_valid_reg <= 1'b0;
+    else if (pf_out_valid) pf_hold_valid_reg <= ~pf_fire;
+
+  always @(posedge clk)
+    if (pf_commit & ~pf_fire) begin
+      pf_hold_queue_reg <= encode(pf_pick);
+      pf_hold_addr_reg  <= pf_pick_addr;
+      pf_hold_copy_reg  <= pf_pick_copy;
+    end
+
+  always @(posedge clk)
+    if (!rst_n) pf_mask_reg <= {NUM_QUEUES{1'b0}};
+    else if (pf_commit) pf_mask_reg <= or_below(pf_pick);
+
+  // ==========================================================================
+  // Response tags
+  // ==========================================================================
+  // Responses return in order a fixed time after the request handshake, so a
+  // shift register of queue tags names the queue of each response.
+  reg [     RSP_LAT-1:0] rsp_tag_valid_reg;
+  reg [RSP_LAT*GQ_W-1:0] rsp_tag_queue_reg;
+  reg [     RSP_LAT-1:0] rsp_tag_copy_reg;
+
+  always @(posedge clk)
+    if (!rst_n) rsp_tag_valid_reg <= {RSP_LAT{1'b0}};
+    else if (pf_fire | (|rsp_tag_valid_reg))
+      rsp_tag_valid_reg <= {rsp_tag_valid_reg[RSP_LAT-2:0], pf_fire};
+
+  always @(posedge clk)
+    if (pf_fire | (|rsp_tag_valid_reg)) begin
+      rsp_tag_queue_reg <= {rsp_tag_queue_reg[(RSP_LAT-1)*GQ_W-1:0], pf_out_queue};
+      rsp_tag_copy_reg  <= {rsp_tag_copy_reg[RSP_LAT-2:0], pf_out_copy};
+    end
+
+  wire rsp_copy = rsp_tag_copy_reg[RSP_LAT-1];
+  wire rsp_valid = rsp_tag_valid_reg[RSP_LAT-1] & (rsp_copy ? m_cpf_rsp_valid : m_lpf_rsp_valid);
+  wire [GQ_W-1:0] rsp_queue = rsp_tag_queue_reg[(RSP_LAT-1)*GQ_W+:GQ_W];
+
+  assign rsp_qd  = rsp_copy ? m_cpf_rsp_qd : m_lpf_rsp_data;
+  assign rsp_dec = (QUEUE_ONE << rsp_queue) & {NUM_QUEUES{rsp_valid}};
+
+endmodule
