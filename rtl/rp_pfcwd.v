@@ -231,6 +231,8 @@ module rp_pfcwd #(
   wire                   scan_backlog;
   wire                   scan_dropmode;
   wire                   scan_picked;
+  wire                   scan_watch;
+  wire                   scan_quiet;
 
   assign scan_prio = cfg_prio_map[scan_queue_reg*PRIO_W+:PRIO_W];
   assign scan_paused = sticky_port[scan_prio] | pause_port[scan_prio];
@@ -247,13 +249,17 @@ module rp_pfcwd #(
     stamped_padded[NUM_QUEUES-1:0]  = stamp_valid;
   end
 
-  assign scan_backlog  = backlog_padded[scan_global];
+  assign scan_backlog = backlog_padded[scan_global];
   assign scan_dropmode = dropmode_padded[scan_global];
-  assign scan_picked   = pick_valid & (pick_queue == scan_global);
+  assign scan_picked = pick_valid & (pick_queue == scan_global);
 
-  // The visited queue is read into the visit registers and decided on in the
-  // next cycle. Outside drop mode the stamp marks the start of the pause, in
-  // drop mode the start of the pause-free time.
+  // Outside drop mode the stamp marks the start of the pause, in drop mode
+  // the start of the pause-free time.
+  assign scan_watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
+      ~scan_picked;
+  assign scan_quiet = scan_dropmode & ~scan_paused;
+
+  // visit registers, decided on in the next cycle
   reg              visit_valid_reg;
   reg [  GQ_W-1:0] visit_queue_reg;
   reg              visit_watch_reg;
@@ -269,13 +275,12 @@ module rp_pfcwd #(
 
   always @(posedge clk) begin
     if (visit) begin
-      visit_queue_reg <= scan_global;
-      visit_watch_reg    <= cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog &
-          scan_paused & ~scan_picked;
-      visit_quiet_reg <= scan_dropmode & ~scan_paused;
+      visit_queue_reg    <= scan_global;
+      visit_watch_reg    <= scan_watch;
+      visit_quiet_reg    <= scan_quiet;
       visit_flushing_reg <= flushing_padded[scan_global];
-      visit_stamped_reg <= stamped_padded[scan_global];
-      visit_stamp_reg <= stamp_value[scan_global];
+      visit_stamped_reg  <= stamped_padded[scan_global];
+      visit_stamp_reg    <= stamp_value[scan_global];
     end
   end
 

@@ -154,7 +154,9 @@ module rp_pfcwd_chk #(
   logic                    changed;
 
   assign tick_cycles = (cfg_wd_timebase <= 1) ? 64'd1 : longint'(cfg_wd_timebase);
-  assign detect_cycles = longint'(cfg_wd_detect) * tick_cycles + 2 * NUM_QUEUES + 2;
+  // The latest storm is checked exactly at D * T + 2 * P cycles after the
+  // pause, the end of the interface's window.
+  assign detect_cycles = longint'(cfg_wd_detect) * tick_cycles + 2 * NUM_QUEUES;
   assign detect_earliest = (cfg_wd_detect == 0) ? 64'd0 :
       (longint'(cfg_wd_detect) - 1) * tick_cycles + 1;
   assign restore_earliest = (cfg_wd_restore == 0) ? 64'd0 :
