@@ -72,8 +72,9 @@ held for the plan as written.
 
 The changes below altered the architecture after the first landing: the
 scheduler was pipelined for the clock, the per-queue counters moved into
-register files, and the copy unit and its pool were built. Each was worked
-through with the cases below before it was taken.
+register files, the copy unit and its pool were built, and the watchdog visit
+was split into a read stage and a write stage. Each was worked through with
+the cases below before it was taken.
 
 .. table:: Later change cases
 
@@ -98,4 +99,7 @@ through with the cases below before it was taken.
         RAM
    8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
         while the first copy of its packet is already appended                        a descriptor write is never refused
+   9    The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       rp_pfcwd_chk,
+        in the write cycle is lost under a kept stamp, and the storm                  visit queue and drops the stamp. The live pause       top-level test to
+        comes one cycle past the window of a pause from cycle t                       starts the fast scan in the first cycle of a pause.   come
    ===  ==================================================================  ========  ====================================================  ======================

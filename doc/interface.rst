@@ -244,6 +244,8 @@ cycles is fixed by the rules below.
                                                           bit is set. A write after the apply bit is set may or may not be
                                                           in that copy, so software writes every quantum before applying.
    Two releases to one ingress group in one cycle         Both are applied.
+   Pick of a queue and the watchdog visit of that queue   A pick in the cycle of the visit or in the next cycle drops the
+                                                          start stamp, and that visit takes no stamp and declares no storm.
    =====================================================  =================================================================
 
 6 Internal Channels
@@ -676,20 +678,29 @@ Slots from CAL_LEN to 63 reset to port 0. The build A slots are listed below.
 ------------
 
 The watchdog visits the queues in global order with one scan pointer. It
-visits one queue per cycle while the sticky pause bit of any lossless
-priority is set, and one queue per 16 cycles otherwise. Time is counted in
-ticks of WD_TIMEBASE cycles (a value of 0 or 1 gives one tick per cycle). In
-the rules below, T is the tick length in cycles and P is NUM_QUEUES.
+visits one queue per cycle while the ``pause_rx`` bit or the sticky pause bit
+of any lossless priority is set, and one queue per 16 cycles otherwise. Time
+is counted in ticks of WD_TIMEBASE cycles (a value of 0 or 1 gives one tick
+per cycle). In the rules below, T is the tick length in cycles and P is
+NUM_QUEUES.
 
 The sticky pause bit of a port and lossless priority is set in every cycle
 in which its ``pause_rx`` bit is high. The visit of the port's first queue
 arms the bits that are set at that moment. The visit of the port's last queue
 clears the armed bits that no pause has set again since the first visit. A
-visit counts a queue as paused when its sticky bit is set, so a pause of a
-single cycle is seen by every queue of its port and priority at its next visit.
+visit counts a queue as paused when its sticky bit is set or its ``pause_rx``
+bit is high in the cycle of the visit, so a pause of a single cycle is seen by
+every queue of its port and priority at its next visit.
 ``q_paused`` of a queue is high in the cycle after its ``pause_rx`` bit is
 high, unless the queue is in drop mode in that cycle. The sticky bits serve
 the scan only, so a queue can be picked again as soon as its pause ends.
+
+A visit in cycle v reads the queue's ``q_nonempty``, ``q_flush_pending``,
+drop mode, stamp and pause in cycle v. Its outcome is written at the end of
+cycle v + 1 with the time of cycle v + 1, so a storm or restore decided at
+that visit shows on ``q_dropmode`` and its event in cycle v + 2. A pick that
+meets the visit follows section 5, and WD_CTRL at 0 in cycle v + 1 also
+leaves the queue without a stamp.
 
 A queue is watched while it is lossless, backlogged (``q_nonempty``) and
 paused. The first visit that finds it so takes a start stamp. A pick of the

@@ -362,6 +362,12 @@ the detection time old, so the worst case is the detection time plus two fast
 scan periods less one cycle. Pause is sampled into a sticky bit per port and
 priority between visits, so a pause shorter than the scan gap still counts.
 
+A visit reads the queue's state in one cycle, and the decision and the write
+of the stamp and drop mode follow in the next. A pick in either cycle still
+clears the stamp. The fast scan starts in the first cycle of a pause rather
+than a cycle later from the sticky bit, so the pipeline does not move the
+worst case.
+
 7.3 Drop mode and restore
 -------------------------
 
