@@ -125,20 +125,26 @@ module rp_pfcwd #(
   // One queue a cycle while a lossless priority is paused, else one per 16.
   // The live pause counts as well as the sticky bits, so the scan speeds up in
   // the cycle the pause starts and makes up for the cycle of the visit
-  // pipeline. Ports are folded per priority first, so that the lossless mask,
-  // a late input, meets only eight bits.
-  reg     [  NUM_PRIO-1:0] held_prio;
+  // pipeline. The live and sticky folds are kept apart so that pause_rx, a
+  // late input, passes only one OR tree and the mask before the visit.
+  reg     [  NUM_PRIO-1:0] live_prio;
+  reg     [  NUM_PRIO-1:0] sticky_prio;
+  wire                     live_fast;
+  wire                     sticky_fast;
 
   integer                  fold;
   always @(*) begin
-    held_prio = {NUM_PRIO{1'b0}};
+    live_prio   = {NUM_PRIO{1'b0}};
+    sticky_prio = {NUM_PRIO{1'b0}};
     for (fold = 0; fold < NUM_PORTS; fold = fold + 1) begin
-      held_prio = held_prio | sticky_reg[fold*NUM_PRIO+:NUM_PRIO] |
-          pause_rx[fold*NUM_PRIO+:NUM_PRIO];
+      live_prio   = live_prio | pause_rx[fold*NUM_PRIO+:NUM_PRIO];
+      sticky_prio = sticky_prio | sticky_reg[fold*NUM_PRIO+:NUM_PRIO];
     end
   end
 
-  assign fast_scan      = |(held_prio & cfg_lossless_mask);
+  assign live_fast      = |(live_prio & cfg_lossless_mask);
+  assign sticky_fast    = |(sticky_prio & cfg_lossless_mask);
+  assign fast_scan      = live_fast | sticky_fast;
   assign visit          = fast_scan | (gap_reg == SLOW_GAP_LAST);
   assign gap_en         = ~fast_scan | (gap_reg != {SLOW_GAP_W{1'b0}});
   assign scan_first     = (scan_queue_reg == {QID_W{1'b0}});
@@ -175,8 +181,6 @@ module rp_pfcwd #(
   wire [           NUM_PRIO-1:0] pause_port;
   wire [           NUM_PRIO-1:0] consume_port;
   wire [             NUM_PG-1:0] consume;
-  wire [             NUM_PG-1:0] sticky_next;
-  wire                           sticky_en;
 
   // Vectors read by the scan pointer are padded to a power of two so that
   // every pointer value selects a defined bit.
@@ -190,30 +194,58 @@ module rp_pfcwd #(
     pause_padded[NUM_PG-1:0]  = lossless_pause;
   end
 
-  assign sticky_port = sticky_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
-  assign pause_port = pause_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign sticky_port  = sticky_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign pause_port   = pause_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
   assign consume_port = scan_first ? sticky_port : (armed_reg & ~fresh_reg);
-  assign consume      = (visit & scan_last) ?
-      ({{(NUM_PG - NUM_PRIO) {1'b0}}, consume_port} << (scan_port_reg * NUM_PRIO)) :
-      {NUM_PG{1'b0}};
-  assign sticky_next = lossless_pause | (sticky_reg & ~consume);
-  assign sticky_en = (|lossless_pause) | (|consume);
+
+  wire first_visit;
+
+  assign first_visit = visit & scan_first;
 
   always @(posedge clk) begin
     if (!rst_n) armed_reg <= {NUM_PRIO{1'b0}};
-    else if (visit & scan_first) armed_reg <= sticky_port;
+    else if (first_visit) armed_reg <= sticky_port;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) fresh_reg <= {NUM_PRIO{1'b0}};
-    else if (visit & scan_first) fresh_reg <= pause_port;
-    else if (|pause_port) fresh_reg <= fresh_reg | pause_port;
-  end
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < NUM_PRIO; bit_index = bit_index + 1) begin : g_fresh
+      always @(posedge clk) begin
+        if (!rst_n) fresh_reg[bit_index] <= 1'b0;
+        else if (first_visit | pause_port[bit_index])
+          fresh_reg[bit_index] <= pause_port[bit_index] | (fresh_reg[bit_index] & ~first_visit);
+      end
+    end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) sticky_reg <= {NUM_PG{1'b0}};
-    else if (sticky_en) sticky_reg <= sticky_next;
-  end
+  // Each bit is set by its own pause and cleared by its own consume, with no
+  // enable shared across the vector. The consume mask is decoded from the
+  // pointer and the sticky state alone, so the visit, which carries the live
+  // pause, meets it in a single AND.
+  wire [NUM_PG-1:0] consume_ready;
+
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < NUM_PORTS; port_index = port_index + 1) begin : g_consume
+      wire port_last;
+
+      assign port_last = scan_last & (scan_port_reg == port_index);
+      assign consume_ready[port_index*NUM_PRIO+:NUM_PRIO] =
+          port_last ? consume_port : {NUM_PRIO{1'b0}};
+    end
+  endgenerate
+
+  assign consume = consume_ready & {NUM_PG{visit}};
+
+  generate
+    for (bit_index = 0; bit_index < NUM_PG; bit_index = bit_index + 1) begin : g_sticky
+      always @(posedge clk) begin
+        if (!rst_n) sticky_reg[bit_index] <= 1'b0;
+        else if (lossless_pause[bit_index] | consume[bit_index])
+          sticky_reg[bit_index] <= lossless_pause[bit_index];
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Visit read
@@ -385,15 +417,18 @@ module rp_pfcwd #(
     else if (visit_valid_reg) dropmode_reg <= dropmode_next;
   end
 
-  reg  [NUM_QUEUES-1:0] paused_reg;
-  wire                  paused_en;
+  reg [NUM_QUEUES-1:0] paused_reg;
 
-  assign paused_en = (|paused_pg) | (|paused_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) paused_reg <= {NUM_QUEUES{1'b0}};
-    else if (paused_en) paused_reg <= paused_next;
-  end
+  // Per-queue enables, because a pause_rx OR over every queue would make a
+  // late global enable.
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_paused
+      always @(posedge clk) begin
+        if (!rst_n) paused_reg[queue] <= 1'b0;
+        else if (paused_next[queue] | paused_reg[queue]) paused_reg[queue] <= paused_next[queue];
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Events
