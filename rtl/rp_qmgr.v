@@ -152,7 +152,6 @@ module rp_qmgr #(
   wire    [         NUM_QUEUES-1:0] count_nonzero;
   wire    [         NUM_QUEUES-1:0] count_one;
   wire    [         NUM_QUEUES-1:0] count_multi;
-  wire    [         NUM_QUEUES-1:0] pf_safe;
   wire    [         NUM_QUEUES-1:0] pf_want;
   wire    [         NUM_QUEUES-1:0] det_request;
 
@@ -244,13 +243,21 @@ module rp_qmgr #(
   // ==========================================================================
   // Pick and packet start
   // ==========================================================================
-  wire               pick_head_valid = |(q_head_valid & pick_dec);
-  wire               pick_multi = |(count_multi & pick_dec);
-  wire               pick_next_valid = |(next_valid & pick_dec);
-  wire               pick_pf_safe = |(pf_safe & pick_dec);
-  reg     [QD_W-1:0] pick_qd;
+  wire                  pick_head_valid = |(q_head_valid & pick_dec);
+  wire                  pick_multi = |(count_multi & pick_dec);
+  wire                  pick_next_valid = |(next_valid & pick_dec);
+  wire [NUM_QUEUES-1:0] pick_pf_live = ~pf_discard & pick_dec;
+  wire [NUM_QUEUES-1:0] pf_present;
+  wire                  pf_fire;
+  wire                  pick_pf_safe;
+  reg  [      QD_W-1:0] pick_qd;
 
-  integer            p;
+  // A read fired in this cycle makes the queue safe as a pending one does.
+  // The fire strobe comes late, after the bank check of the link port, so it
+  // is ANDed in after the reduction instead of into every queue.
+  assign pick_pf_safe = |(pf_pending & pick_pf_live) | (pf_fire & (|(pf_present & pick_pf_live)));
+
+  integer p;
   always @* begin
     pick_qd = {QD_W{1'b0}};
     for (p = 0; p < NUM_QUEUES; p = p + 1) begin
@@ -292,7 +299,6 @@ module rp_qmgr #(
   // ==========================================================================
   // Successor prefetch
   // ==========================================================================
-  wire [NUM_QUEUES-1:0] pf_present;
   wire [NUM_QUEUES-1:0] pf_fire_dec;
   wire [NUM_QUEUES-1:0] pf_hold_dec;
   wire [NUM_QUEUES-1:0] rsp_dec;
@@ -320,6 +326,7 @@ module rp_qmgr #(
       .m_cpf_rsp_valid(m_cpf_rsp_valid),
       .m_cpf_rsp_qd   (m_cpf_rsp_qd),
       .pf_present     (pf_present),
+      .pf_fire        (pf_fire),
       .pf_fire_dec    (pf_fire_dec),
       .pf_hold_dec    (pf_hold_dec),
       .rsp_dec        (rsp_dec),
@@ -413,7 +420,6 @@ module rp_qmgr #(
           .count_one      (count_one[q]),
           .count_multi    (count_multi[q]),
           .pf_want        (pf_want[q]),
-          .pf_safe        (pf_safe[q]),
           .pf_pending     (pf_pending[q]),
           .pf_discard     (pf_discard[q]),
           .det_request    (det_request[q]),

@@ -99,7 +99,9 @@ module rp_qmgr_flush #(
   wire                  det_load = det_load_flush | app_drop_fire;
   wire [NUM_QUEUES-1:0] det_pick = first_set(det_request);
 
-  assign det_grant = det_pick & {NUM_QUEUES{det_load_flush}};
+  // The pick is empty without a request, so the grant leaves the request OR
+  // off the late drop-mode path.
+  assign det_grant = det_pick & {NUM_QUEUES{det_free & ~drop_busy}};
 
   // a flush has the channel before a dropped append
   assign det_take_drop = det_free & ~(det_any & ~drop_busy);

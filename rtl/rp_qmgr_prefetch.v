@@ -25,6 +25,7 @@ module rp_qmgr_prefetch #(
     m_cpf_rsp_valid,
     m_cpf_rsp_qd,
     pf_present,
+    pf_fire,
     pf_fire_dec,
     pf_hold_dec,
     rsp_dec,
@@ -62,6 +63,7 @@ module rp_qmgr_prefetch #(
 
   // per-queue request and response
   output wire [NUM_QUEUES-1:0]      pf_present;
+  output wire                       pf_fire;
   output wire [NUM_QUEUES-1:0]      pf_fire_dec;
   output wire [NUM_QUEUES-1:0]      pf_hold_dec;
   output wire [NUM_QUEUES-1:0]      rsp_dec;
@@ -77,30 +79,37 @@ module rp_qmgr_prefetch #(
   // A request goes out straight from the arbiter. One that is not taken at
   // once is parked in the hold register and presented from there until it
   // is, so the arbiter may move on meanwhile without changing the payload.
-  reg                      pf_hold_valid_reg;
-  reg     [      GQ_W-1:0] pf_hold_queue_reg;
-  reg     [      ID_W-1:0] pf_hold_addr_reg;
-  reg                      pf_hold_copy_reg;
-  reg     [NUM_QUEUES-1:0] pf_mask_reg;
+  reg pf_hold_valid_reg;
+  reg [GQ_W-1:0] pf_hold_queue_reg;
+  reg [ID_W-1:0] pf_hold_addr_reg;
+  reg pf_hold_copy_reg;
+  reg [NUM_QUEUES-1:0] pf_mask_reg;
 
-  wire                     pf_any = |pf_want;
-  wire                     pf_commit = ~pf_hold_valid_reg & pf_any;
+  wire pf_any = |pf_want;
+  wire pf_commit = ~pf_hold_valid_reg & pf_any;
 
   // round robin over the queues that want a read
   // Both candidates are looked up and the pointer choice comes last, which
   // keeps the wide OR of the masked requests off the address path.
-  wire    [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
-  wire                     pf_use_masked = |pf_masked;
-  wire    [NUM_QUEUES-1:0] pf_first_masked = first_set(pf_masked);
-  wire    [NUM_QUEUES-1:0] pf_first_any = first_set(pf_want);
-  wire    [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
+  wire [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
+  wire pf_use_masked = |pf_masked;
+  wire [NUM_QUEUES-1:0] pf_below_masked = or_below(pf_masked);
+  wire [NUM_QUEUES-1:0] pf_below_any = or_below(pf_want);
+  wire [NUM_QUEUES-1:0] pf_first_masked = pf_masked & ~pf_below_masked;
+  wire [NUM_QUEUES-1:0] pf_first_any = pf_want & ~pf_below_any;
+  wire [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
+  wire [GQ_W-1:0] pf_pick_queue = pf_use_masked ? encode(pf_first_masked) : encode(pf_first_any);
 
-  reg     [      ID_W-1:0] pf_masked_addr;
-  reg     [      ID_W-1:0] pf_any_addr;
-  reg                      pf_masked_copy;
-  reg                      pf_any_copy;
+  // The bits above the first request are the prefix already formed for it,
+  // so the next mask needs no second pass over the pick.
+  wire [NUM_QUEUES-1:0] pf_mask_next = pf_use_masked ? pf_below_masked : pf_below_any;
 
-  integer                  f;
+  reg [ID_W-1:0] pf_masked_addr;
+  reg [ID_W-1:0] pf_any_addr;
+  reg pf_masked_copy;
+  reg pf_any_copy;
+
+  integer f;
   always @* begin
     pf_masked_addr = {ID_W{1'b0}};
     pf_any_addr    = {ID_W{1'b0}};
@@ -122,19 +131,19 @@ module rp_qmgr_prefetch #(
   // Request
   // ==========================================================================
   wire            pf_out_valid = pf_hold_valid_reg | pf_any;
-  wire [GQ_W-1:0] pf_out_queue = pf_hold_valid_reg ? pf_hold_queue_reg : encode(pf_pick);
+  wire [GQ_W-1:0] pf_out_queue = pf_hold_valid_reg ? pf_hold_queue_reg : pf_pick_queue;
   wire [ID_W-1:0] pf_out_addr = pf_hold_valid_reg ? pf_hold_addr_reg : pf_pick_addr;
   wire            pf_out_copy = pf_hold_valid_reg ? pf_hold_copy_reg : pf_pick_copy;
 
   assign m_lpf_valid = rst_n & pf_out_valid & ~pf_out_copy;
-  assign m_lpf_cell  = pf_out_addr[CELL_W-1:0];
+  assign m_lpf_cell = pf_out_addr[CELL_W-1:0];
   assign m_cpf_valid = rst_n & pf_out_valid & pf_out_copy;
-  assign m_cpf_copy  = pf_out_addr[COPY_W-1:0];
+  assign m_cpf_copy = pf_out_addr[COPY_W-1:0];
 
-  wire pf_fire = (m_lpf_valid & m_lpf_ready) | (m_cpf_valid & m_cpf_ready);
+  assign pf_fire = (m_lpf_valid & m_lpf_ready) | (m_cpf_valid & m_cpf_ready);
 
   assign pf_hold_dec = (QUEUE_ONE << pf_hold_queue_reg) & {NUM_QUEUES{pf_hold_valid_reg}};
-  assign pf_present  = pf_hold_dec | (pf_pick & {NUM_QUEUES{pf_commit}});
+  assign pf_present = pf_hold_dec | (pf_pick & {NUM_QUEUES{pf_commit}});
   assign pf_fire_dec = pf_present & {NUM_QUEUES{pf_fire}};
 
   always @(posedge clk)
@@ -143,14 +152,14 @@ module rp_qmgr_prefetch #(
 
   always @(posedge clk)
     if (pf_commit & ~pf_fire) begin
-      pf_hold_queue_reg <= encode(pf_pick);
+      pf_hold_queue_reg <= pf_pick_queue;
       pf_hold_addr_reg  <= pf_pick_addr;
       pf_hold_copy_reg  <= pf_pick_copy;
     end
 
   always @(posedge clk)
     if (!rst_n) pf_mask_reg <= {NUM_QUEUES{1'b0}};
-    else if (pf_commit) pf_mask_reg <= or_below(pf_pick);
+    else if (pf_commit) pf_mask_reg <= pf_mask_next;
 
   // ==========================================================================
   // Response tags
@@ -166,11 +175,24 @@ module rp_qmgr_prefetch #(
     else if (pf_fire | (|rsp_tag_valid_reg))
       rsp_tag_valid_reg <= {rsp_tag_valid_reg[RSP_LAT-2:0], pf_fire};
 
+  // Each stage loads only behind a valid tag, so the fire strobe, which is
+  // late, enables the first stage alone. Tags of empty stages are stale.
   always @(posedge clk)
-    if (pf_fire | (|rsp_tag_valid_reg)) begin
-      rsp_tag_queue_reg <= {rsp_tag_queue_reg[(RSP_LAT-1)*GQ_W-1:0], pf_out_queue};
-      rsp_tag_copy_reg  <= {rsp_tag_copy_reg[RSP_LAT-2:0], pf_out_copy};
+    if (pf_fire) begin
+      rsp_tag_queue_reg[GQ_W-1:0] <= pf_out_queue;
+      rsp_tag_copy_reg[0]         <= pf_out_copy;
     end
+
+  genvar stage;
+  generate
+    for (stage = 1; stage < RSP_LAT; stage = stage + 1) begin : g_rsp_stage
+      always @(posedge clk)
+        if (rsp_tag_valid_reg[stage-1]) begin
+          rsp_tag_queue_reg[stage*GQ_W+:GQ_W] <= rsp_tag_queue_reg[(stage-1)*GQ_W+:GQ_W];
+          rsp_tag_copy_reg[stage]             <= rsp_tag_copy_reg[stage-1];
+        end
+    end
+  endgenerate
 
   wire rsp_copy = rsp_tag_copy_reg[RSP_LAT-1];
   wire rsp_valid = rsp_tag_valid_reg[RSP_LAT-1] & (rsp_copy ? m_cpf_rsp_valid : m_lpf_rsp_valid);

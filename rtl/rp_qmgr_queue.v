@@ -47,7 +47,6 @@ module rp_qmgr_queue #(
     count_one,
     count_multi,
     pf_want,
-    pf_safe,
     pf_pending,
     pf_discard,
     det_request,
@@ -115,7 +114,6 @@ module rp_qmgr_queue #(
   output wire                   count_one;
   output wire                   count_multi;
   output wire                   pf_want;
-  output wire                   pf_safe;
   output wire                   pf_pending;
   output wire                   pf_discard;
   output wire                   det_request;
@@ -157,7 +155,6 @@ module rp_qmgr_queue #(
   // The head's own prefetch can be relied on at a pop only once the read
   // has been taken, because the popped cell may be freed soon after.
   wire                 pf_held = pf_present & ~pf_fire;
-  wire                 own_safe = (pf_pending_reg | pf_fire) & ~pf_discard_reg;
   wire                 own_unsafe = pf_held & ~pf_discard_reg;
   wire                 rsp_use = rsp_hit & ~pf_discard_reg;
 
@@ -357,7 +354,6 @@ module rp_qmgr_queue #(
 
   assign pf_want = head_valid_reg & head_short & multi & ~next_valid_reg & ~pf_pending_reg &
       ~pf_hold & ~flush_pending_reg;
-  assign pf_safe = own_safe;
 
   // ==========================================================================
   // Flush
