@@ -34,7 +34,8 @@ module rp_pfcwd_chk #(
     input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] scan_global,
     input logic                                         visit_valid_reg,
     input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] visit_queue_reg,
-    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] stamp_valid
+    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] stamp_valid,
+    input logic [           NUM_PORTS*`RP_NUM_PRIO-1:0] sticky_reg
 );
 
   // Shared width table, not every entry is used here
@@ -285,6 +286,31 @@ module rp_pfcwd_chk #(
   ) |-> fast_scan)
   else $error("rp_pfcwd: lossless pause did not start the fast scan");
 
+  // ==========================================================================
+  // Sticky pause
+  // ==========================================================================
+  logic              previous_reset_n;
+  logic              previous_visit;
+  logic [NUM_PG-1:0] previous_pause;
+  logic [NUM_PG-1:0] previous_sticky;
+
+  always_ff @(posedge clk) begin
+    previous_reset_n <= rst_n;
+    previous_visit   <= visit;
+    previous_pause   <= pause_rx & {NUM_PORTS{cfg_lossless_mask}};
+    previous_sticky  <= sticky_reg;
+  end
+
+  a_sticky_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_reset_n |-> (previous_pause & ~sticky_reg) == '0)
+  else $error("rp_pfcwd: lossless pause did not set its sticky bit");
+
+  a_sticky_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_reset_n && (previous_sticky & ~sticky_reg) != '0 |-> previous_visit)
+  else $error("rp_pfcwd: sticky bit cleared outside a visit");
+
 endmodule
 
 // Bound at the top level, where the XOFF output and the picks can be seen
@@ -319,5 +345,6 @@ bind rp_tm rp_pfcwd_chk #(
     .scan_global      (u_pfcwd.scan_global),
     .visit_valid_reg  (u_pfcwd.visit_valid_reg),
     .visit_queue_reg  (u_pfcwd.visit_queue_reg),
-    .stamp_valid      (u_pfcwd.stamp_valid)
+    .stamp_valid      (u_pfcwd.stamp_valid),
+    .sticky_reg       (u_pfcwd.sticky_reg)
 );
