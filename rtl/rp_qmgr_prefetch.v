@@ -150,8 +150,11 @@ module rp_qmgr_prefetch #(
     if (!rst_n) pf_hold_valid_reg <= 1'b0;
     else if (pf_out_valid) pf_hold_valid_reg <= ~pf_fire;
 
+  // The hold payload loads at every commit, taken or not, because it is read
+  // only while the hold is valid. This keeps the late fire strobe off its
+  // enable.
   always @(posedge clk)
-    if (pf_commit & ~pf_fire) begin
+    if (pf_commit) begin
       pf_hold_queue_reg <= pf_pick_queue;
       pf_hold_addr_reg  <= pf_pick_addr;
       pf_hold_copy_reg  <= pf_pick_copy;
