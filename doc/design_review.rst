@@ -73,8 +73,10 @@ held for the plan as written.
 The changes below altered the architecture after the first landing: the
 scheduler was pipelined for the clock, the per-queue counters moved into
 register files, the copy unit and its pool were built, and the watchdog visit
-was split into a read stage and a write stage. Each was worked through with
-the cases below before it was taken.
+was split into a read stage and a write stage. The watchdog's sticky pause
+bits and the successor prefetch were later restructured for the timing of
+the full builds. Each was worked through with the cases below before it was
+taken.
 
 .. table:: Later change cases
 
@@ -102,4 +104,13 @@ the cases below before it was taken.
    9    The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       rp_pfcwd_chk,
         in the write cycle is lost under a kept stamp, and the storm                  visit queue and drops the stamp. The live pause       top-level test to
         comes one cycle past the window of a pause from cycle t                       starts the fast scan in the first cycle of a pause.   come
+   10   In the full build the live pause reaches every sticky bit through   High      Each sticky bit is set by its own pause and cleared   top_pfc_storm_1,
+        the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan,
+        144, about 24 cells from a late input                                         registers and meets the visit in one AND, and the     rp_pfcwd_chk
+                                                                                      queue pause flops have their own enables
+   11   In build B the prefetch fire strobe, which follows the link port's  High      A tag stage loads only behind a valid tag, and the    top_b_single_queue,
+        bank check, enables every response tag stage, the hold payload and            hold payload at every commit, so the strobe enables   unit_qmgr_small_1
+        the safe flag of all 64 queues, and the round-robin mask takes a              the first tag stage alone. It is ANDed in after the
+        second prefix over the pick                                                   pick's reduction, and the mask reuses the prefix
+                                                                                      that found the first request
    ===  ==================================================================  ========  ====================================================  ======================
