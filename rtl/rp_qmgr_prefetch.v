@@ -79,37 +79,39 @@ module rp_qmgr_prefetch #(
   // A request goes out straight from the arbiter. One that is not taken at
   // once is parked in the hold register and presented from there until it
   // is, so the arbiter may move on meanwhile without changing the payload.
-  reg pf_hold_valid_reg;
-  reg [GQ_W-1:0] pf_hold_queue_reg;
-  reg [ID_W-1:0] pf_hold_addr_reg;
-  reg pf_hold_copy_reg;
-  reg [NUM_QUEUES-1:0] pf_mask_reg;
+  reg                   pf_hold_valid_reg;
+  reg  [      GQ_W-1:0] pf_hold_queue_reg;
+  reg  [      ID_W-1:0] pf_hold_addr_reg;
+  reg                   pf_hold_copy_reg;
+  reg  [NUM_QUEUES-1:0] pf_mask_reg;
 
-  wire pf_any = |pf_want;
-  wire pf_commit = ~pf_hold_valid_reg & pf_any;
+  wire                  pf_any = |pf_want;
+  wire                  pf_commit = ~pf_hold_valid_reg & pf_any;
 
   // round robin over the queues that want a read
   // Both candidates are looked up and the pointer choice comes last, which
   // keeps the wide OR of the masked requests off the address path.
   wire [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
-  wire pf_use_masked = |pf_masked;
+  wire                  pf_use_masked = |pf_masked;
   wire [NUM_QUEUES-1:0] pf_below_masked = or_below(pf_masked);
   wire [NUM_QUEUES-1:0] pf_below_any = or_below(pf_want);
   wire [NUM_QUEUES-1:0] pf_first_masked = pf_masked & ~pf_below_masked;
   wire [NUM_QUEUES-1:0] pf_first_any = pf_want & ~pf_below_any;
   wire [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
-  wire [GQ_W-1:0] pf_pick_queue = pf_use_masked ? encode(pf_first_masked) : encode(pf_first_any);
+  wire [      GQ_W-1:0] pf_pick_queue;
+
+  assign pf_pick_queue = pf_use_masked ? encode(pf_first_masked) : encode(pf_first_any);
 
   // The bits above the first request are the prefix already formed for it,
   // so the next mask needs no second pass over the pick.
-  wire [NUM_QUEUES-1:0] pf_mask_next = pf_use_masked ? pf_below_masked : pf_below_any;
+  wire    [NUM_QUEUES-1:0] pf_mask_next = pf_use_masked ? pf_below_masked : pf_below_any;
 
-  reg [ID_W-1:0] pf_masked_addr;
-  reg [ID_W-1:0] pf_any_addr;
-  reg pf_masked_copy;
-  reg pf_any_copy;
+  reg     [      ID_W-1:0] pf_masked_addr;
+  reg     [      ID_W-1:0] pf_any_addr;
+  reg                      pf_masked_copy;
+  reg                      pf_any_copy;
 
-  integer f;
+  integer                  f;
   always @* begin
     pf_masked_addr = {ID_W{1'b0}};
     pf_any_addr    = {ID_W{1'b0}};
