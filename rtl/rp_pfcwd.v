@@ -110,20 +110,41 @@ module rp_pfcwd #(
   // ==========================================================================
   // Scan pointer
   // ==========================================================================
-  reg  [    PORT_W-1:0] scan_port_reg;
-  reg  [     QID_W-1:0] scan_queue_reg;
-  reg  [SLOW_GAP_W-1:0] gap_reg;
-  reg  [    NUM_PG-1:0] sticky_reg;
-  wire                  fast_scan;
-  wire                  gap_en;
-  wire                  visit;
-  wire                  scan_first;
-  wire                  scan_last;
-  wire [      GQ_W-1:0] scan_global;
-  wire [      GQ_W-1:0] scan_port_wide;
+  reg     [    PORT_W-1:0] scan_port_reg;
+  reg     [     QID_W-1:0] scan_queue_reg;
+  reg     [SLOW_GAP_W-1:0] gap_reg;
+  reg     [    NUM_PG-1:0] sticky_reg;
+  wire                     fast_scan;
+  wire                     gap_en;
+  wire                     visit;
+  wire                     scan_first;
+  wire                     scan_last;
+  wire    [      GQ_W-1:0] scan_global;
+  wire    [      GQ_W-1:0] scan_port_wide;
 
-  // One queue a cycle while a lossless priority is paused, else one per 16
-  assign fast_scan      = |(sticky_reg & lossless_pg);
+  // One queue a cycle while a lossless priority is paused, else one per 16.
+  // The live pause counts as well as the sticky bits, so the scan speeds up in
+  // the cycle the pause starts and makes up for the cycle of the visit
+  // pipeline. The live and sticky folds are kept apart so that pause_rx, a
+  // late input, passes only one OR tree and the mask before the visit.
+  reg     [  NUM_PRIO-1:0] live_prio;
+  reg     [  NUM_PRIO-1:0] sticky_prio;
+  wire                     live_fast;
+  wire                     sticky_fast;
+
+  integer                  fold;
+  always @(*) begin
+    live_prio   = {NUM_PRIO{1'b0}};
+    sticky_prio = {NUM_PRIO{1'b0}};
+    for (fold = 0; fold < NUM_PORTS; fold = fold + 1) begin
+      live_prio   = live_prio | pause_rx[fold*NUM_PRIO+:NUM_PRIO];
+      sticky_prio = sticky_prio | sticky_reg[fold*NUM_PRIO+:NUM_PRIO];
+    end
+  end
+
+  assign live_fast      = |(live_prio & cfg_lossless_mask);
+  assign sticky_fast    = |(sticky_prio & cfg_lossless_mask);
+  assign fast_scan      = live_fast | sticky_fast;
   assign visit          = fast_scan | (gap_reg == SLOW_GAP_LAST);
   assign gap_en         = ~fast_scan | (gap_reg != {SLOW_GAP_W{1'b0}});
   assign scan_first     = (scan_queue_reg == {QID_W{1'b0}});
@@ -160,8 +181,6 @@ module rp_pfcwd #(
   wire [           NUM_PRIO-1:0] pause_port;
   wire [           NUM_PRIO-1:0] consume_port;
   wire [             NUM_PG-1:0] consume;
-  wire [             NUM_PG-1:0] sticky_next;
-  wire                           sticky_en;
 
   // Vectors read by the scan pointer are padded to a power of two so that
   // every pointer value selects a defined bit.
@@ -175,33 +194,61 @@ module rp_pfcwd #(
     pause_padded[NUM_PG-1:0]  = lossless_pause;
   end
 
-  assign sticky_port = sticky_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
-  assign pause_port = pause_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign sticky_port  = sticky_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
+  assign pause_port   = pause_padded[scan_port_reg*NUM_PRIO+:NUM_PRIO];
   assign consume_port = scan_first ? sticky_port : (armed_reg & ~fresh_reg);
-  assign consume      = (visit & scan_last) ?
-      ({{(NUM_PG - NUM_PRIO) {1'b0}}, consume_port} << (scan_port_reg * NUM_PRIO)) :
-      {NUM_PG{1'b0}};
-  assign sticky_next = lossless_pause | (sticky_reg & ~consume);
-  assign sticky_en = (|lossless_pause) | (|consume);
+
+  wire first_visit;
+
+  assign first_visit = visit & scan_first;
 
   always @(posedge clk) begin
     if (!rst_n) armed_reg <= {NUM_PRIO{1'b0}};
-    else if (visit & scan_first) armed_reg <= sticky_port;
+    else if (first_visit) armed_reg <= sticky_port;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) fresh_reg <= {NUM_PRIO{1'b0}};
-    else if (visit & scan_first) fresh_reg <= pause_port;
-    else if (|pause_port) fresh_reg <= fresh_reg | pause_port;
-  end
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < NUM_PRIO; bit_index = bit_index + 1) begin : g_fresh
+      always @(posedge clk) begin
+        if (!rst_n) fresh_reg[bit_index] <= 1'b0;
+        else if (first_visit | pause_port[bit_index])
+          fresh_reg[bit_index] <= pause_port[bit_index] | (fresh_reg[bit_index] & ~first_visit);
+      end
+    end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) sticky_reg <= {NUM_PG{1'b0}};
-    else if (sticky_en) sticky_reg <= sticky_next;
-  end
+  // Each bit is set by its own pause and cleared by its own consume, with no
+  // enable shared across the vector. The consume mask is decoded from the
+  // pointer and the sticky state alone, so the visit, which carries the live
+  // pause, meets it in a single AND.
+  wire [NUM_PG-1:0] consume_ready;
+
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < NUM_PORTS; port_index = port_index + 1) begin : g_consume
+      wire port_last;
+
+      assign port_last = scan_last & (scan_port_reg == port_index);
+      assign consume_ready[port_index*NUM_PRIO+:NUM_PRIO] =
+          port_last ? consume_port : {NUM_PRIO{1'b0}};
+    end
+  endgenerate
+
+  assign consume = consume_ready & {NUM_PG{visit}};
+
+  generate
+    for (bit_index = 0; bit_index < NUM_PG; bit_index = bit_index + 1) begin : g_sticky
+      always @(posedge clk) begin
+        if (!rst_n) sticky_reg[bit_index] <= 1'b0;
+        else if (lossless_pause[bit_index] | consume[bit_index])
+          sticky_reg[bit_index] <= lossless_pause[bit_index];
+      end
+    end
+  endgenerate
 
   // ==========================================================================
-  // Visit
+  // Visit read
   // ==========================================================================
   reg  [ NUM_QUEUES-1:0] dropmode_reg;
   wire [ NUM_QUEUES-1:0] stamp_valid;
@@ -214,23 +261,13 @@ module rp_pfcwd #(
   wire                   scan_paused;
   wire                   scan_lossless;
   wire                   scan_backlog;
-  wire                   scan_flushing;
   wire                   scan_dropmode;
-  wire                   scan_stamped;
   wire                   scan_picked;
-  wire [     TIME_W-1:0] scan_age;
-  wire                   watch;
-  wire                   storm;
-  wire                   restore;
-  wire                   stamp_load;
-  wire                   stamp_keep;
-  wire                   quiet;
-  wire                   restore_due;
-  wire                   restore_hold;
-  wire [     TIME_W-1:0] stamp_data;
+  wire                   scan_watch;
+  wire                   scan_quiet;
 
   assign scan_prio = cfg_prio_map[scan_queue_reg*PRIO_W+:PRIO_W];
-  assign scan_paused = sticky_port[scan_prio];
+  assign scan_paused = sticky_port[scan_prio] | pause_port[scan_prio];
   assign scan_lossless = cfg_lossless_mask[scan_prio];
 
   always @(*) begin
@@ -245,28 +282,74 @@ module rp_pfcwd #(
   end
 
   assign scan_backlog = backlog_padded[scan_global];
-  assign scan_flushing = flushing_padded[scan_global];
   assign scan_dropmode = dropmode_padded[scan_global];
-  assign scan_stamped = stamped_padded[scan_global];
   assign scan_picked = pick_valid & (pick_queue == scan_global);
-  assign scan_age = time_reg - stamp_value[scan_global];
 
   // Outside drop mode the stamp marks the start of the pause, in drop mode
   // the start of the pause-free time.
-  assign watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
+  assign scan_watch = cfg_wd_enable & ~scan_dropmode & scan_lossless & scan_backlog & scan_paused &
       ~scan_picked;
-  assign quiet = scan_dropmode & ~scan_paused;
-  assign storm = watch & scan_stamped & (scan_age >= cfg_wd_detect);
-  assign restore_due = quiet & scan_stamped & (scan_age >= cfg_wd_restore);
-  assign restore = restore_due & ~scan_flushing;
-  assign stamp_keep = scan_stamped & ~storm & ~restore & (watch | quiet);
+  assign scan_quiet = scan_dropmode & ~scan_paused;
+
+  // visit registers, decided on in the next cycle
+  reg              visit_valid_reg;
+  reg [  GQ_W-1:0] visit_queue_reg;
+  reg              visit_watch_reg;
+  reg              visit_quiet_reg;
+  reg              visit_flushing_reg;
+  reg              visit_stamped_reg;
+  reg [TIME_W-1:0] visit_stamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) visit_valid_reg <= 1'b0;
+    else if (visit | visit_valid_reg) visit_valid_reg <= visit;
+  end
+
+  always @(posedge clk) begin
+    if (visit) begin
+      visit_queue_reg    <= scan_global;
+      visit_watch_reg    <= scan_watch;
+      visit_quiet_reg    <= scan_quiet;
+      visit_flushing_reg <= flushing_padded[scan_global];
+      visit_stamped_reg  <= stamped_padded[scan_global];
+      visit_stamp_reg    <= stamp_value[scan_global];
+    end
+  end
+
+  // ==========================================================================
+  // Visit decision
+  // ==========================================================================
+  wire              visit_picked;
+  wire [TIME_W-1:0] visit_age;
+  wire              watch;
+  wire              storm;
+  wire              restore;
+  wire              restore_due;
+  wire              restore_hold;
+  wire              stamp_load;
+  wire              stamp_keep;
+  wire [TIME_W-1:0] stamp_data;
+
+  // A pick or a disable in the cycle between read and write still drops the
+  // stamp, as it would at once outside the pipeline.
+  assign visit_picked = pick_valid & (pick_queue == visit_queue_reg);
+  assign watch = visit_watch_reg & cfg_wd_enable & ~visit_picked;
+  assign visit_age = time_reg - visit_stamp_reg;
+  assign storm = visit_valid_reg & watch & visit_stamped_reg & (visit_age >= cfg_wd_detect);
+  assign restore_due = visit_valid_reg & visit_quiet_reg & visit_stamped_reg &
+      (visit_age >= cfg_wd_restore);
+  assign restore = restore_due & ~visit_flushing_reg;
+  assign stamp_keep = visit_stamped_reg & ~storm & ~restore & (watch | visit_quiet_reg);
 
   // A restore held back by its flush moves the stamp up to exactly the
   // restore time ago. The age then never passes the restore time by more
   // than one scan, so it cannot wrap however long the flush waits.
-  assign restore_hold = restore_due & scan_flushing;
-  assign stamp_load = (~scan_stamped & (watch | quiet)) | restore_hold;
-  assign stamp_data = restore_hold ? time_reg - cfg_wd_restore : time_reg;
+  assign restore_hold = restore_due & visit_flushing_reg;
+  assign stamp_load = (~visit_stamped_reg & (watch | visit_quiet_reg)) | restore_hold;
+
+  // Only a held restore loads over a valid stamp, so the stamp flag selects
+  // the data and the age compare drives the enables alone.
+  assign stamp_data = visit_stamped_reg ? time_reg - cfg_wd_restore : time_reg;
 
   // ==========================================================================
   // Per-queue state
@@ -287,7 +370,7 @@ module rp_pfcwd #(
 
       reg  [  TIME_W-1:0] stamp_reg;
       reg                 valid_reg;
-      wire                visit_here;
+      wire                write_here;
       wire                pick_here;
       wire                disabled_here;
       wire                valid_next;
@@ -295,11 +378,11 @@ module rp_pfcwd #(
       wire [  PRIO_W-1:0] prio;
       wire [NUM_PRIO-1:0] port_paused;
 
-      assign visit_here = visit & (scan_global == queue);
+      assign write_here = visit_valid_reg & (visit_queue_reg == queue);
       assign pick_here = pick_valid & (pick_queue == queue) & ~dropmode_reg[queue];
       assign disabled_here = ~cfg_wd_enable & ~dropmode_reg[queue] & valid_reg;
-      assign valid_next = visit_here & (stamp_load | stamp_keep);
-      assign valid_en = visit_here | pick_here | disabled_here;
+      assign valid_next = write_here & (stamp_load | stamp_keep);
+      assign valid_en = write_here | pick_here | disabled_here;
       assign prio = cfg_prio_map[INDEX*PRIO_W+:PRIO_W];
 
       always @(posedge clk) begin
@@ -309,11 +392,11 @@ module rp_pfcwd #(
 
       always @(posedge clk) begin
         if (!rst_n) stamp_reg <= {TIME_W{1'b0}};
-        else if (visit_here & stamp_load) stamp_reg <= stamp_data;
+        else if (write_here & stamp_load) stamp_reg <= stamp_data;
       end
 
-      assign dropmode_next[queue] = (visit_here & storm) |
-          (dropmode_reg[queue] & ~(visit_here & restore));
+      assign dropmode_next[queue] = (write_here & storm) |
+          (dropmode_reg[queue] & ~(write_here & restore));
       assign port_paused = paused_pg[PORT*NUM_PRIO+:NUM_PRIO];
       assign paused_next[queue] = port_paused[prio] & ~dropmode_next[queue];
       assign stamp_value[queue] = stamp_reg;
@@ -331,18 +414,21 @@ module rp_pfcwd #(
 
   always @(posedge clk) begin
     if (!rst_n) dropmode_reg <= {NUM_QUEUES{1'b0}};
-    else if (visit) dropmode_reg <= dropmode_next;
+    else if (visit_valid_reg) dropmode_reg <= dropmode_next;
   end
 
-  reg  [NUM_QUEUES-1:0] paused_reg;
-  wire                  paused_en;
+  reg [NUM_QUEUES-1:0] paused_reg;
 
-  assign paused_en = (|paused_pg) | (|paused_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) paused_reg <= {NUM_QUEUES{1'b0}};
-    else if (paused_en) paused_reg <= paused_next;
-  end
+  // Per-queue enables, because a pause_rx OR over every queue would make a
+  // late global enable.
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_paused
+      always @(posedge clk) begin
+        if (!rst_n) paused_reg[queue] <= 1'b0;
+        else if (paused_next[queue] | paused_reg[queue]) paused_reg[queue] <= paused_next[queue];
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Events
@@ -352,7 +438,7 @@ module rp_pfcwd #(
   reg  [GQ_W-1:0] event_queue_reg;
   wire            event_en;
 
-  assign event_en = storm_reg | restore_reg | (visit & (storm | restore));
+  assign event_en = storm_reg | restore_reg | storm | restore;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,9 +446,9 @@ module rp_pfcwd #(
       restore_reg     <= 1'b0;
       event_queue_reg <= {GQ_W{1'b0}};
     end else if (event_en) begin
-      storm_reg       <= visit & storm;
-      restore_reg     <= visit & restore;
-      event_queue_reg <= scan_global;
+      storm_reg       <= storm;
+      restore_reg     <= restore;
+      event_queue_reg <= visit_queue_reg;
     end
   end
 
