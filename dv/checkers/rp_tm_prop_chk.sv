@@ -46,9 +46,15 @@ module rp_freelist_prop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_valid)
   else $error("free list taken while empty");
 
+  // An empty free list hands a cell released in the same cycle straight to
+  // the allocation, so that cell is still marked held when it is taken.
+  wire handed_over = (rel0_valid && rel0_cell == alloc_cell) ||
+                     (rel1_valid && rel1_cell == alloc_cell);
+
   a_cell_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !held[alloc_cell])
-  else $error("cell %0d granted while held", alloc_cell);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |-> !held[alloc_cell] || handed_over)
+  else $error("cell %0d granted while held", $sampled(alloc_cell));
 
   a_cell_release0_held :
   assert property (@(posedge clk) disable iff (!rst_n) rel0_valid |-> held[rel0_cell])

@@ -50,7 +50,9 @@ module rp_freelist_formal #(
   always @(posedge clk) begin
     if (rst_n) begin
       a_cell_take_valid : assert (!alloc_take || alloc_valid);
-      a_cell_grant_free : assert (!alloc_take || !held_reg[alloc_cell]);
+      a_cell_grant_free :
+      assert (!alloc_take || !held_reg[alloc_cell] || (rel0_valid && rel0_cell == alloc_cell) ||
+              (rel1_valid && rel1_cell == alloc_cell));
       a_cell_release0_held : assert (!rel0_valid || held_reg[rel0_cell]);
       a_cell_release1_held : assert (!rel1_valid || held_reg[rel1_cell]);
       a_cell_release_pair : assert (!(rel0_valid && rel1_valid) || rel0_cell != rel1_cell);
