@@ -31,11 +31,18 @@ module rp_admit_queue_chk #(
   // ==========================================================================
   // Queue select
   // ==========================================================================
-  // Every destination port holds the same one-hot select
+  // Every destination port holds the same one-hot select. The copies are data
+  // registers without reset, so they are compared once they have agreed.
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_qsel
+    wire  same = pre_qsel[p*QUEUES_PER_PORT+:QUEUES_PER_PORT] === pre_qsel[0+:QUEUES_PER_PORT];
+    logic agreed;
+
+    always_ff @(posedge clk)
+      if (!rst_n) agreed <= 1'b0;
+      else if (same) agreed <= 1'b1;
+
     a_qsel_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pre_qsel[p*QUEUES_PER_PORT+:QUEUES_PER_PORT] === pre_qsel[0+:QUEUES_PER_PORT])
+    assert property (@(posedge clk) disable iff (!rst_n) agreed |-> same)
     else $error("rp_admit: queue select copy %0d differs", p);
   end
 
