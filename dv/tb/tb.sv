@@ -1233,8 +1233,11 @@ module tb;
   `include "tb_pfc_tests.svh"
   `include "tb_mcast_tests.svh"
   `include "tb_power_tests.svh"
+  // These tests read nets inside the block, which a netlist does not keep
+`ifndef RP_TB_GATES
   `include "tb_plan_tests.svh"
   `include "tb_cov_tests.svh"
+`endif
 
   // ==========================================================================
   // Main
@@ -1285,8 +1288,10 @@ module tb;
         pfc_tests(test_name, found);
         if (!found) mcast_tests(test_name, found);
         if (!found) power_tests(test_name, found);
+`ifndef RP_TB_GATES
         if (!found) plan_tests(test_name, found);
         if (!found) cov_tests(test_name, found);
+`endif
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
     endcase
