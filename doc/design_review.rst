@@ -101,10 +101,10 @@ cases below before it was taken.
         while the first copy of its packet is already appended                        a descriptor write is never refused
    9    The calendar's slot candidates are registered a cycle before the    High      The candidate stage leaves out the ports still in     rp_sched_cal_chk,
         search, so they miss the port evaluated in that cycle and a                   their window in the next cycle. The slots of the      top_calendar_adjacent,
-        calendar load, and a port is found again inside its window or on              port just evaluated are removed by a mask             top_line_rate; a
-        a slot it no longer owns                                                      registered with its evaluation, and the search reads  calendar write under
-                                                                                      a calendar copy loaded one cycle after the            traffic is a
-                                                                                      candidates' copy                                      top-level test to come
+        calendar load, and a port is found again inside its window or on              port just evaluated are removed by a mask             top_line_rate,
+        a slot it no longer owns                                                      registered with its evaluation, and the search reads  top_calendar_rewrite
+                                                                                      a calendar copy loaded one cycle after the
+                                                                                      candidates' copy
    10   Stage 2 selects the granted step from the registered steps of       High      The grant register and the steps load together on     rp_sched_chk,
         every port, and a grant left from an earlier evaluation selects               every evaluation, and stage 3 takes stage 2 only in   top_fairness,
         a stale step                                                                  the cycle after one                                   top_quantum_rewrite
@@ -116,10 +116,13 @@ cases below before it was taken.
         response reaches the wrong context                                            before its first is granted                           rp_deq_chk
    13   A charge or release reads its group in cycle c while another slot   High      Each update slot takes the counts written to its      top_random_2 (charge
         writes that group at the end of c, and its own write in c + 1                 group in the previous cycle instead of the read       after a release),
-        undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  rp_admit_grp_chk;
-                                                                                                                                            top-level test to come
-                                                                                                                                            (release after a
-                                                                                                                                            charge)
+        undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  rp_admit_grp_chk,
+                                                                                                                                            top_admit_meet_1,
+                                                                                                                                            top_admit_meet_2;
+                                                                                                                                            a release after a
+                                                                                                                                            charge with another
+                                                                                                                                            group behind it is
+                                                                                                                                            not reached
    14   A release in the update stage and the charge of the commit stage    High      The read stage compares the release's group with the  top_random_2,
         hit one group, and both write it                                              group the commit stage holds in the next cycle (the   rp_admit_grp_chk
                                                                                       decision's when the pipeline moves, its own when it
@@ -131,8 +134,8 @@ cases below before it was taken.
    16   The precompute stage indexes alpha, mark level and drop mode of     Medium    Each destination port has its own registered one-hot  make synth-units,
         144 queues with a computed queue number, too slow for one cycle               queue select, decoded in the profile stage            top_random_1
    17   The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       rp_pfcwd_chk,
-        in the write cycle is lost under a kept stamp, and the storm                  visit queue and drops the stamp. The live pause       top-level test to
-        comes one cycle past the window of a pause from cycle t                       starts the fast scan in the first cycle of a pause.   come
+        in the write cycle is lost under a kept stamp, and the storm                  visit queue and drops the stamp. The live pause       top_wd_phase,
+        comes one cycle past the window of a pause from cycle t                       starts the fast scan in the first cycle of a pause.   top_b_wd_phase
    18   In the full build the live pause reaches every sticky bit through   High      Each sticky bit is set by its own pause and cleared   top_pfc_storm_1,
         the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan,
         144, about 24 cells from a late input                                         registers and meets the visit in one AND, and the     rp_pfcwd_chk
