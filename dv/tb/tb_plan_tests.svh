@@ -180,6 +180,8 @@ task automatic sat_preload(int gq, logic [31:0] value);
   };
   dut.u_csr.u_events.u_traffic.u_ram.g_macro.g_row_inst[0].g_col_inst[0]
       .g_big.u_macro.u_model.written[gq] = '1;
+  dut.u_csr.u_events.u_traffic.u_chk.count[0][gq] = value;
+  dut.u_csr.u_events.u_traffic.u_chk.count[1][gq] = value;
 `endif
 endtask
 
@@ -240,11 +242,9 @@ task automatic test_counter_saturation();
   wait_cycles(600);
   u_apb.expect_read(PLAN_Q_DROPS + 16'(sat_queue * 4), 1);
 
-  // The counter checker keeps its own event count, which knows nothing of
-  // the loaded word, so its read check is turned off from here.
-  $assertoff(0, dut.u_csr.u_events.u_traffic.u_chk.a_read_count);
-
-  // Loaded 16 below the maximum, then driven past it at one drop per cycle
+  // Loaded 16 below the maximum, then driven past it at one drop per cycle.
+  // The load also goes into the counter checker's own counts, so its read
+  // check stays on.
   sat_preload(sat_queue, 32'hFFFF_FFF0);
   events_from = sat_events;
   u_apb.expect_read(PLAN_Q_DROPS + 16'(sat_queue * 4), 32'hFFFF_FFF0);
