@@ -35,12 +35,11 @@ and observe decisions through the reference model, because the counts they
 name are not visible at any port.
 
 ``dv/cover_points.txt`` lists every label once. ``make coverage`` runs the
-test list under Verilator with coverage and fails when a listed label is
-missing or has a zero count. In the simulator each hit calls
-``rp_cover_pkg::hit``, and every test prints one line ``COVER <label> <hits>``
-per point it hit before its verdict. Verilator builds without coverage
-printed no such lines, so the hit counts of this plan come from the
-simulator. Sequence
+tests on the ``verilator:`` lines of ``dv/tests.txt`` under Verilator with
+coverage and fails when a listed label is missing or has a zero count there,
+so those lines name at least one test that hits each point. In the simulator
+each hit calls ``rp_cover_pkg::hit``, and every test prints one line
+``COVER <label> <hits>`` per point it hit before its verdict. Sequence
 operators ``or``, ``within`` and ``[->N]`` are not used, because Verilator
 does not check them.
 
