@@ -704,26 +704,27 @@ concurrent form stops counting until the next reset.
 
 The results of ``make formal`` are listed below. The safety proof runs on
 smtbmc with Bitwuzla, the service and trip proofs on btormc, and the
-induction on smtbmc with Yices. Each time is the run time of its task, with
-one other job running, on a machine shared with other work. The safety time
-is the point at which a run to depth 25 had checked 24 cycles.
+induction on smtbmc with Yices. Each time is the run time of its task in one
+run of ``make formal`` with eight jobs on an eight-core machine, where every
+task has a core of its own.
 
 .. table:: Formal results
 
    ========  ======================  ====================  ========  ========
    Property  Method                  Depth                 Time      Result
    ========  ======================  ====================  ========  ========
-   cells     Bounded, safety task    24                    1141 s    Pass
-   packet    Bounded, safety task    24                    1141 s    Pass
-   order     Bounded, safety task    24                    1141 s    Pass
-   service   Bounded                 30                    455 s     Pass
-   dropmode  k-induction             Closes at 4 steps     50 s      Pass
-   trip      Bounded                 25                    179 s     Pass
+   cells     Bounded, safety task    24                    446 s     Pass
+   packet    Bounded, safety task    24                    446 s     Pass
+   order     Bounded, safety task    24                    446 s     Pass
+   service   Bounded                 30                    82 s      Pass
+   dropmode  k-induction             Closes at 4 steps     15 s      Pass
+   trip      Bounded                 25                    41 s      Pass
    ========  ======================  ====================  ========  ========
 
 With two jobs the safety proof takes one job and the other proofs the
-other, so ``make formal JOBS=2`` takes about the 19 minutes of the safety
-proof. With btormc the safety proof reached only depth 22 in 30 minutes.
+other, so ``make formal JOBS=2`` takes about as long as the safety proof. In
+one run with btormc, on a shared machine, the safety proof reached only depth
+22 in 30 minutes, so it runs on smtbmc.
 
 Induction was tried only on the drop-mode property, where ``xoff_tx`` is
 masked by the drop-mode status in the same cycle. The other properties rest

@@ -57,72 +57,107 @@ packet buffer, the MACs and the ingress pipeline sit outside the block.
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL (Verilog-2005) and the file lists `rp_tm.f`, `build_a.f`, `build_b.f`, `build_formal.f` |
-| dv/ | Testbenches, reference model, bound checkers, test list, mutants |
-| doc/ | Specification, interface and register map, design review |
-| syn/ | Timing constraints and macro black boxes |
+| dv/ | Testbenches, reference model, bound checkers and cover points, test list, formal harness (`dv/formal`), gate-level tests (`dv/gls`), mutants |
+| doc/ | Specification, interface and register map, verification plan, design review |
+| syn/ | Timing constraints, macro black boxes, layout configuration and constraints (`syn/pnr`) |
 | include/ | C register header |
-| tools/ | Commands of the team's simulator, synthesis and layout tools, and their versions |
+| tools/ | Commands of the team's simulator, synthesis, layout and equivalence tools, and their versions |
 
 ## Running
 
-The test command is:
+The test command, run by CI (`.ci/run`), is:
 
 ```
-make lint test elab
+make lint test coverage elab formal mutants UNITS="rp_admit rp_bufmgr rp_mcast rp_qmgr rp_deq rp_sched rp_pfcwd rp_csr"
 ```
 
-`make lint` runs Verilator and slang on each build and the Verible format and
-style checks. `make test` runs every test in `dv/tests.txt` in the simulator,
-runs the tests named on the list's `verilator:` lines again under Verilator,
-and ends with a line `N passed, N failed`. `make test-verilator` runs the
-whole list under Verilator. `make elab` checks the whole design for latches,
-combinational loops and undriven or multiply driven nets. `make synth`
-synthesizes build A for ASAP7, and `make mutants UNITS=...` runs the mutant
-rows of the named units. The tools behind each target are named in
-`tools/README.rst`. CI runs `.ci/run`.
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build, Verible format and style checks |
+| `make test` | Every test of `dv/tests.txt` in the simulator, in parallel by core count, ending with `N passed, N failed` |
+| `make coverage` | The tests on the list's `verilator:` lines under Verilator with line, branch and cover-point coverage, merged over builds A and B; fails below 90% lines or branches of `rtl/`, on an exclusion without a reason or that no longer matches, and on a cover point of `dv/cover_points.txt` that is missing or unhit |
+| `make elab` | The whole design of each build checked for latches, combinational loops and undriven or multiply driven nets |
+| `make formal` | The SymbiYosys proofs of `dv/formal/rp_tm.sby` on the formal build |
+| `make mutants UNITS=...` | The mutant rows of the named units, each against its test |
+| `make test-verilator` | The whole test list under Verilator (outside CI) |
+| `make synth` | Builds A and B synthesized and timed at the slow ASAP7 corner |
+| `make synth-units` | Each unit alone with build A parameters (or `UNITS=...`) |
+| `make pnr` | Layout of the formal build whole and of rp_mcast, rp_bufmgr, rp_pfcwd, rp_deq and rp_sched at build A sizes (outside CI) |
+| `make equiv` | Each routed netlist of `make pnr` against its RTL (outside CI) |
+| `make gls` | The build A netlist of `make synth` in the simulator: the smoke test, and reset from an unknown start with every control output checked (outside CI) |
+
+The tools behind each target are named in `tools/README.rst`. Full build A,
+at about 392,000 cells, is too large for one layout run, so `make pnr` lays
+out the formal build (every unit at small size, 54,000 cells) and the units
+that fit at build A sizes. rp_admit, rp_qmgr and rp_csr are laid out only in
+the formal build.
 
 ## Measured Results
 
 The figures below were measured on build A unless a row says otherwise. Each
-names the test (in `dv/tests.txt`, run by `make test`) or the target that
-measured it.
+names the test (in `dv/tests.txt`) or the target that measured it.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Line rate, 64-byte unicast, every port backlogged | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 of line rate (A), 1.0000 (B), every port backlogged for the whole window | `make test` (top_line_rate_backlog, top_b_line_rate_backlog) |
-| Line rate, 64-byte unicast, offered at line rate | within 0.5% over 200,000 cycles | every port 1.0000 to 1.0001 (A), 1.0000 (B) | `make test` (top_line_rate, top_b_line_rate) |
+| Line rate, 64-byte unicast, every port backlogged | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 of line rate (A), 1.0000 (B) | `make test` (top_line_rate_backlog, top_b_line_rate_backlog) |
+| Line rate, 64-byte unicast, offered at line rate | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 (A), 1.0000 (B) | `make test` (top_line_rate, top_b_line_rate) |
 | No lossless drop with PFC active | zero | LOSSLESS_DROPS 0 and model 0 at 64-byte full load, 10 ports paused in bursts | `make test` (top_pfc_line_rate) |
 | Cells per cycle, all ports, unlimited MACs | 1 in, 1 out | 0.998 per cycle in and out (offered 0.998) | `make test` (top_full_rate) |
 | One backlogged queue, 64-byte packets | one packet per 5 cycles (5.16 for build B) | one per 4.000 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
 | DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | every queue at least 4,929 bytes inside its bound | `make test` (top_fairness) |
 | Repeated short pauses | within one quantum plus 9,216 bytes | worst window 5,250 bytes from half share | `make test` (top_short_pauses) |
-| Storm detection | within the detection time plus two scan periods | every storm inside the window of the interface document, section 8.6, over 12 trials per run at random scan phases | `make test` (top_pfc_storm_1, top_pfc_storm_2, top_b_pfc_storm) |
+| Storm detection | within the detection time plus two scan periods | every storm inside the window of the interface document, section 8.6, over 12 trials per run at random scan phases, and 48 (A) and 22 (B) trials with picks and pause gaps around the watched queue's visit | `make test` (top_pfc_storm_1, top_pfc_storm_2, top_b_pfc_storm, top_wd_phase, top_b_wd_phase) |
 | Headroom full on a jumbo frame's last cell | admitted, one cell more dropped | admitted; one cell more is a lossless drop | `make test` (top_pfc_headroom) |
 | RAM enables and scheduler evaluations after draining | zero from 64 cycles after the last cell | 0 and 0 over 20,000 idle cycles | `make test` (top_pwr_idle) |
 | SRAM accesses per cell at 25% load | at most 5 | 0.213 (64-byte frames), 2.099 (mixed lengths) | `make test` (top_pwr_quarter_load, top_pwr_quarter_mixed) |
 | Watchdog scan rate with no lossless pause | one queue per 16 cycles | 288 moves in 4,608 cycles, one per cycle under a lossless pause | `make test` (top_pwr_scan) |
-| Counter exactness at one drop per cycle | exact | 100,000 drops at 0.9953 per cycle, exact count, exact again after a reset in mid-traffic | `make test` (top_counter_drops, top_b_counter_drops) |
+| Counter exactness at one drop per cycle | exact | 100,000 drops at 0.9999 per cycle, exact count, exact again after a reset in mid-traffic | `make test` (top_counter_drops, top_b_counter_drops) |
+| Counter saturation | holds at 0xFFFFFFFF, read, clear and event as in the interface document, section 8.4 | a drop counter loaded at 0xFFFFFFF0 reads 0xFFFFFFFF and holds; 207 reads and 3 clears met a drop in their access cycle, all exact | `make test` (top_counter_saturation) |
+| Multicast left with one destination by egress thresholds | a unicast entry, as the model predicts | 20 of 20 appended once with no copy or descriptor (A and B) | `make test` (top_mc_single_threshold, top_b_mc_single_threshold) |
 | Copies per cycle with a multicast packet waiting | one per cycle | 1.000 (1,200 appends in 1,200 cycles) | `make test` (top_mc_copy_rate) |
 | Calendar with adjacent slots of one port | share of the slots, no hang | 0.1253 of picks against 0.125 | `make test` (top_calendar_adjacent) |
-| Whole test list under Verilator | every test passes | 82 of 83 pass; top_random_init has no Verilator form (known issues) | `make test-verilator` |
-| Clock, full build A at the slow corner | 2.6 ns, no negative slack | worst setup slack -140.6 ps (miss, see known issues) | `make synth` |
-| Size, full build A | | 390,598 cells, 64,783 flops | `make synth` |
+| Calendar rewritten with every port backlogged | shares follow the new calendar, no hang | every port within 0.0004 of its share before and after | `make test` (top_calendar_rewrite) |
+| Whole test list in the simulator | every test passes | 99 of 99 pass | `make test` |
+| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,509 of 1,509), branches 99.6% (1,214 of 1,219), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point hit | 80 of 80 hit | `make coverage` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 446 s on 8 cores | `make formal` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030; proofs rerun on this RTL by `dv/mutants/prove_equiv.py`) | `make mutants` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +63.9 ps, from `u_admit.pre_alpha_reg` to `u_admit.dec_admit_reg`; 392,132 cells, 66,080 flops | `make synth` |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +64.6 ps, from `u_admit.pre_alpha_reg` to `u_admit.dec_mark_reg`; 159,879 cells, 27,493 flops | `make synth` |
+| Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model | `make gls` (gls_smoke) |
+| Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read | `make gls` (gls_reset_x) |
+| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | six of six runs pass on the RTL before this landing's merges (formal build +817.6 ps setup, worst hold +18.8 ps); not re-run on the final RTL (known issues) | `make pnr` |
+| Routed netlists against their RTL | proved | four of six proved on the RTL before this landing's merges (rp_mcast, rp_bufmgr, rp_pfcwd, rp_deq); not re-run (known issues) | `make equiv` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
-port, gave the worst setup slacks below (synthesis script `tools/synth.tcl`
-run with the unit as top, build A parameters). Unit runs see no wires between
-units, so the full build can be worse.
+port and build A parameters, gave the worst setup slacks below (`make
+synth-units`). The target for each is at least 260 ps, a tenth of the period.
+Unit runs see no wires between units, and the full builds above are the
+figures that count for the clock.
 
 | Unit | Worst slack (ps) | Cells | Flops |
 |---|---|---|---|
-| rp_admit | +148.0 | 98,184 | 11,136 |
-| rp_bufmgr | +421.2 | 13,978 | 2,693 |
-| rp_qmgr | +339.7 | 119,070 | 19,351 |
-| rp_deq | +145.9 | 20,823 | 5,038 |
-| rp_sched | +28.8 | 46,355 | 9,309 |
-| rp_pfcwd | +154.6 | 13,912 | 2,950 |
-| rp_csr | +296.7 | 68,728 | 13,205 |
+| rp_admit | +297.1 | 97,309 | 11,995 |
+| rp_bufmgr | +413.2 | 13,974 | 2,693 |
+| rp_qmgr | +328.0 | 119,382 | 19,351 |
+| rp_deq | +477.6 | 21,064 | 5,069 |
+| rp_sched | +333.3 | 47,716 | 9,672 |
+| rp_pfcwd | +389.0 | 13,523 | 2,979 |
+| rp_csr | +295.1 | 69,017 | 13,220 |
 | rp_mcast | +551.2 | 5,693 | 1,102 |
+
+## Tests in each leg
+
+Each test runs in the legs below. The tests of one testbench and build share
+one Verilator model, so the coverage leg pays for two top-level compiles and
+three unit ones. Its tests are chosen so that every cover point of
+`dv/cover_points.txt` is hit there.
+
+| Leg | Target | Tests |
+|---|---|---|
+| Simulator | `make test` (CI) | all 99 lines of `dv/tests.txt` |
+| Verilator with coverage | `make coverage` (CI) | the 38 tests on the `verilator:` lines of `dv/tests.txt`: 27 of build A, 7 of build B and 4 unit tests |
+| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 99 |
 
 ## Mutants
 
@@ -131,26 +166,38 @@ units. They are deliberate test bugs, applied one at a time to a copy of the
 RTL by `make mutants`, never to the RTL itself. The first draw gave 30 rows.
 M012 left the table because its line moved into the shared read stage
 (`rtl/rp_bank_read.v`), and a later draw added M031 and M032 for the copy
-unit. Mutants proved equivalent (M013, M022, M026, M030) carry a proof in
-`dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py`. CI runs the rows of
-every unit listed in `dv/mutants/ci_units.txt`, which now names all eight.
+unit. Rows follow their lines when a file is split: M011 and M032 now lie in
+the write buffer shared by the link and copy link RAMs (`rtl/rp_wbuf.v`), and
+M021's line became the decision read of the group counters, which now also
+serves the charge. Mutants proved equivalent (M013, M022, M026, M030) carry a
+proof in `dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI.
+CI runs the rows of every unit listed in `dv/mutants/ci_units.txt`, which
+names all eight.
 
 ## Known Issues
 
-The list below holds every missed target, feature not yet built and known
+The list below holds every missed target, feature not yet finished and known
 weakness. The tests listed in `dv/known_issues.txt` still run and are
 reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Build A clock | Full build A misses 2.6 ns at the slow corner by 140.6 ps after two attempts at the scheduler and two at admission (`make synth`). The scheduler's deficit path now closes. The worst paths run inside rp_admit, from the dequeue-side ingress release (`ird_valid_reg`) through the release split to every group's `shared_used_reg`, with a 126-load select. rp_admit alone meets 2.6 ns with +148.0 ps. A further change that summed the two releases on arrival moved that path to +23.0 ps, but the full build then reported -222.6 ps on the request-stage alpha select (`pre_thr_reg`) and the watchdog's `g_queue` registers, so it was not taken. |
-| Scheduler margin | rp_sched alone has its tightest path from the stage-1 calendar search to the stage-2 registers, which has +28.8 ps; it moved by up to 250 ps between synthesis runs of nearby RTL. |
-| Formal, coverage, place and route | Every unit now runs at the top level, but `make formal`, `make coverage` and `make pnr` do not exist yet, so CI runs lint, test, elab and mutants only. |
-| CI run time | A Verilator build of the top testbench takes several minutes per build, so the Verilator reruns of `make test` lengthen CI well past ten minutes (29 to 33 minutes for `.ci/run` on 8 cores while other runs shared the machine). |
-| Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
+| Full-build margin | Full builds A and B meet 2.6 ns with +63.9 ps and +64.6 ps (`make synth`), against the 260 ps that every unit has alone. The worst paths of both builds run inside rp_admit, from the per-port alpha select of the precompute stage to the decision registers. Synthesis results moved by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Layout and equivalence on earlier RTL | `make pnr` and `make equiv` were run before the admission, watchdog, queue-manager, scheduler, register-block and write-buffer changes of this landing were merged, and not again after them. On that RTL all six layout runs passed (worst hold slack +18.8 ps at the fast corner), and the routed netlists of rp_mcast, rp_bufmgr, rp_pfcwd and rp_deq were proved equal to their RTL. The formal build's check ended without an answer within its 3,600 s budget, and rp_sched's was stopped unproved after 2,280 s. `make gls` was run on the final RTL. |
+| Layout scope | rp_admit, rp_qmgr and rp_csr are laid out only in the formal build, so the register-file macros never go through layout. Input minimum delays are measured from the ideal clock edge, which cost rp_sched about 37,000 hold buffers. |
+| Gate-level tests | Only the smoke test and the reset test run on the netlist, because the other top-level tests read nets inside the block. The reset test checks control outputs, not data outputs. |
+| Formal environment | Requests are one cell only, so multi-cell packets and the link words between their cells are checked in simulation only. APB stays quiet. The safety proof is bounded at depth 24 and only the drop-mode property closes by induction. At 32 cells the free list cannot run empty within depth 24, so the hand-over of a released cell to an allocation in the same cycle was first met by the simulation form of the cell check, whose grant rule was then corrected in both forms. |
+| Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form stops counting after the first multicast or flushed multi-cell packet, and its bounds for builds A (49 cycles) and B (18 cycles) are derived, not proved. |
+| Admission forwarding | A release that follows a charge of the same ingress group, while the next commit holds another group, is reached by no test. A probe with that forwarding removed still passed top_random_2, top_min_crossing and top_line_rate. |
+| Admission comparison | Under release meetings most decisions lie between the reference model's bounds, so top_admit_meet checks them, and LOSSLESS_DROPS, only within those bounds. Only its quiet probes are exact. |
+| Watchdog visit | top_wd_phase sweeps picks and pause gaps across the visit of the watched queue, but no cover point confirms a pick in the write cycle of a visit. rp_pfcwd_chk asserts the outcome in every test. The watchdog's path from the time base through the storm compare to the queue flops is its thinnest in the full build. |
+| Counter forwarding branches | Four branches of the counter drain's forwarding in rp_csr_count need one queue's counter incremented every cycle while no other queue is pending, and the saturation branch of a pending count needs that count to overflow. No test reaches them (`make coverage`). |
+| Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. |
+| Register decode | No test changes PADDR between transfers while PSEL is low, although the decode flags are formed from the setup-phase address. |
+| Credit overflow | Credit overflow is tested on build A only, and an overflow in the same cycle as the clearing write is not tested. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
-| Single-destination multicast | top_mc_single_dest checks that a request left with one destination after the bits at and above NUM_PORTS are removed takes no copy entry and frees its cells one by one. A multicast packet left with one destination by its egress thresholds is not checked, and the test has no build B form. |
 | Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. Copies may join their queues up to about 35 cycles after their last grant, which is beyond the model's 16-cycle pick slack; top_mc_random_2 once reported a network-control priority error for this reason and passed in later runs. |
 | Watchdog checker | The checker's bound on an early storm is tight only when the detection time is large against two scan periods, so a storm 20 ticks early at small settings was not caught. |
-| Counter saturation | Saturation at 0xFFFFFFFF is not tested, because it needs about 4 x 10^9 events. The pending-count widths are argued in the interface document and asserted in simulation, not proved. |
-| Write-buffer code | The copy link RAM (`rtl/rp_mcast_link.v`) and the link RAM (`rtl/rp_bufmgr_link.v`) repeat the slot, match and drain logic of their write buffers with different numbers of read ports, instead of sharing one module. |
+| Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
+| Verilator assertion control | In Verilator, `$assertoff` with one named assertion turned off every assertion and cover point of the model, so no test uses it. |
+| CI run time | `.ci/run` on a clean clone took 39.5 minutes on 8 cores (188 passed, 0 failed), against the half hour aimed at. The build A Verilator model compiles one 10.8 MB C++ file of the testbench module, which takes 14 minutes on its own, and the safety proof runs 7.5 minutes on one core. On 2 cores the run is estimated at about 100 minutes from the leg times, inside the 120-minute limit but not by much; it was not measured there. |
