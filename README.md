@@ -195,9 +195,10 @@ reported, but do not fail `make test`.
 | Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. |
 | Register decode | No test changes PADDR between transfers while PSEL is low, although the decode flags are formed from the setup-phase address. |
 | Credit overflow | Credit overflow is tested on build A only, and an overflow in the same cycle as the clearing write is not tested. |
+| Repeated forwarding selects | rp_admit_grp writes out the forwarding select of each of its three update slots for each of its three counts, where one small module would serve. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
 | Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. Copies may join their queues up to about 35 cycles after their last grant, which is beyond the model's 16-cycle pick slack; top_mc_random_2 once reported a network-control priority error for this reason and passed in later runs. |
 | Watchdog checker | The checker's bound on an early storm is tight only when the detection time is large against two scan periods, so a storm 20 ticks early at small settings was not caught. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
-| Verilator assertion control | In Verilator, `$assertoff` with one named assertion turned off every assertion and cover point of the model, so no test uses it. |
+| Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
 | CI run time | `.ci/run` on a clean clone took 39.5 minutes on 8 cores (188 passed, 0 failed), against the half hour aimed at. The build A Verilator model compiles one 10.8 MB C++ file of the testbench module, which takes 14 minutes on its own, and the safety proof runs 7.5 minutes on one core. On 2 cores the run is estimated at about 100 minutes from the leg times, inside the 120-minute limit but not by much; it was not measured there. |
