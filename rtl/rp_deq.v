@@ -651,7 +651,8 @@ module rp_deq #(
   // ==========================================================================
   // Count decrements
   // ==========================================================================
-  // The push side status of the FIFO is observed by the bound checker only.
+  // The bound checker reads the push ready. The FIFO count goes unused,
+  // because rdec_avail_reg counts the unreserved entries instead.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  rdec_push_ready;
   wire [RDEC_CNT_W-1:0] rdec_count;
