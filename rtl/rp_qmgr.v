@@ -3,8 +3,6 @@
 // ============================================================================
 `include "rp_tm_defs.vh"
 
-// verilator lint_off UNUSEDPARAM
-// The shared parameter set and its derived widths are only partly used here.
 module rp_qmgr #(
     parameter NUM_PORTS       = 18,
     parameter QUEUES_PER_PORT = 8,
@@ -65,6 +63,8 @@ module rp_qmgr #(
     evt_q_flush_drop
 );
 
+  // verilator lint_off UNUSEDPARAM
+  // The shared width header defines more than one module uses.
   `include "rp_tm_params.vh"
   // verilator lint_on UNUSEDPARAM
   `include "rp_qmgr_func.vh"
