@@ -35,7 +35,7 @@ module rp_bufmgr_desc #(
 );
 
   // verilator lint_off UNUSEDPARAM
-  // The shared width header defines more than one module uses.
+  // The shared width header defines more than this module uses.
   `include "rp_tm_params.vh"
   // verilator lint_on UNUSEDPARAM
 

@@ -38,7 +38,7 @@ module rp_csr_events #(
     stat_free_cells
 );
 
-  // Shared width table and register map, not every entry is used here
+  // The shared headers define more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   `include "rp_csr_map.vh"

@@ -57,7 +57,7 @@ module rp_deq #(
     evt_credit_overflow
 );
 
-  // The shared width list is included whole, so some entries go unused.
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -45,7 +45,7 @@ module rp_deq_port #(
     ctx_two
 );
 
-  // The shared width list is included whole, so some entries go unused.
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -62,7 +62,7 @@ module rp_mcast #(
     cprel_count
 );
 
-  // Shared width table, not every entry is used here
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */

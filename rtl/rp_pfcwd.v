@@ -30,7 +30,7 @@ module rp_pfcwd #(
     evt_q_restore
 );
 
-  // Shared width table, not every entry is used here
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -105,7 +105,7 @@ module rp_pfcwd #(
   wire [NUM_PG-1:0] lossless_pause;
 
   assign lossless_pg    = {NUM_PORTS{cfg_lossless_mask}};
-  assign lossless_pause   = pause_rx & lossless_pg;
+  assign lossless_pause = pause_rx & lossless_pg;
 
   // ==========================================================================
   // Scan pointer

@@ -64,7 +64,7 @@ module rp_qmgr #(
 );
 
   // verilator lint_off UNUSEDPARAM
-  // The shared width header defines more than one module uses.
+  // The shared width header defines more than this module uses.
   `include "rp_tm_params.vh"
   // verilator lint_on UNUSEDPARAM
   `include "rp_qmgr_func.vh"

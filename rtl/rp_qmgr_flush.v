@@ -33,7 +33,7 @@ module rp_qmgr_flush #(
     evt_q_flush_drop
 );
 
-  // The shared width list and helpers are included whole, so some go unused.
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -32,7 +32,7 @@ module rp_sched #(
     input  wire [                              NUM_PORTS-1:0] cfg_apply
 );
 
-  // The shared width list also covers buffer and descriptor fields.
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -61,7 +61,7 @@ module rp_tm #(
     output wire                      s_apb_pslverr
 );
 
-  // The shared width list is included whole, so some entries go unused.
+  // The shared width header defines more than this module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */
