@@ -268,19 +268,19 @@ module rp_bufmgr_desc #(
   wire    [WB_DEPTH-1:0] dsc_slot = (|dsc_match) ? dsc_match : low_free;
   wire    [WB_DEPTH-1:0] put_slot = (|put_match) ? put_match : high_free;
 
-  // Only the oldest buffered write of a bank drains, and never into the bank
-  // that stage 0 reads. The oldest write comes from the buffer registers
-  // alone, so the read only decides whether it goes this cycle.
-  reg     [WB_DEPTH-1:0] oldest;
+  // Only the lowest valid slot of a bank drains, and never into the bank that
+  // stage 0 reads. That slot is found from the buffer registers alone, so the
+  // read only decides whether it goes this cycle.
+  reg     [WB_DEPTH-1:0] first_of_bank;
   integer                drain_slot;
-  integer                older_slot;
+  integer                lower_slot;
   always @(*) begin
     for (drain_slot = 0; drain_slot < WB_DEPTH; drain_slot = drain_slot + 1) begin
-      oldest[drain_slot] = wb_valid_reg[drain_slot];
-      for (older_slot = 0; older_slot < drain_slot; older_slot = older_slot + 1) begin
-        if (wb_valid_reg[older_slot] &
-            (wb_id_reg[older_slot][BANK_W-1:0] == wb_id_reg[drain_slot][BANK_W-1:0]))
-          oldest[drain_slot] = 1'b0;
+      first_of_bank[drain_slot] = wb_valid_reg[drain_slot];
+      for (lower_slot = 0; lower_slot < drain_slot; lower_slot = lower_slot + 1) begin
+        if (wb_valid_reg[lower_slot] &
+            (wb_id_reg[lower_slot][BANK_W-1:0] == wb_id_reg[drain_slot][BANK_W-1:0]))
+          first_of_bank[drain_slot] = 1'b0;
       end
     end
   end
@@ -289,7 +289,7 @@ module rp_bufmgr_desc #(
   integer                read_slot;
   always @(*) begin
     for (read_slot = 0; read_slot < WB_DEPTH; read_slot = read_slot + 1) begin
-      drain[read_slot] = oldest[read_slot] &
+      drain[read_slot] = first_of_bank[read_slot] &
                          ~(s0_valid & (wb_id_reg[read_slot][BANK_W-1:0] == s0_bank));
     end
   end
@@ -328,7 +328,7 @@ module rp_bufmgr_desc #(
         write_index = {INDEX_W{1'b0}};
         write_data  = {DESC_W{1'b0}};
         for (slot = WB_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-          if (oldest[slot] & (wb_id_reg[slot][BANK_W-1:0] == BANK)) begin
+          if (first_of_bank[slot] & (wb_id_reg[slot][BANK_W-1:0] == BANK)) begin
             write_want  = 1'b1;
             write_index = wb_id_reg[slot][CELL_W-1:BANK_W];
             write_data  = wb_data_reg[slot];

@@ -139,7 +139,7 @@ module rp_bufmgr_link #(
   // The walker goes first after seven refused cycles, ahead of a full buffer.
   wire wlk_urgent = s_wlk_valid & (wlk_wait_reg == WAIT_LIMIT);
 
-  // Oldest valid slot, forced into its bank while the buffer is full
+  // Lowest valid slot, forced into its bank while the buffer is full
   wire [BANK_W-1:0] force_bank = wb_valid[0] ? wb_bank[0] :
                                  wb_valid[1] ? wb_bank[1] :
                                  wb_valid[2] ? wb_bank[2] : wb_bank[3];
