@@ -92,11 +92,11 @@ module rp_sched_cal #(
   // ==========================================================================
   // A port is kept out of the search for the 3 cycles after its evaluation,
   // whether or not its step picks, while its step and pick are in flight.
-  reg     [NUM_PORTS-1:0] window1_reg;
-  reg     [NUM_PORTS-1:0] window2_reg;
-  reg     [NUM_PORTS-1:0] window3_reg;
+  reg  [NUM_PORTS-1:0] window1_reg;
+  reg  [NUM_PORTS-1:0] window2_reg;
+  reg  [NUM_PORTS-1:0] window3_reg;
 
-  wire    [NUM_PORTS-1:0] port_busy = window1_reg | window2_reg | window3_reg;
+  wire [NUM_PORTS-1:0] port_busy = window1_reg | window2_reg | window3_reg;
 
   // ==========================================================================
   // Candidate stage
@@ -104,25 +104,17 @@ module rp_sched_cal #(
   // Candidates are registered a cycle ahead of the search, leaving out the
   // ports that will still be in their window then. Only the port evaluated in
   // this cycle is unknown here, and the search removes it itself.
-  reg     [NUM_PORTS-1:0] elig_reg;
-  reg     [NUM_PORTS-1:0] pre_cand_reg;
-  reg     [    SLOTS-1:0] slot_pre_reg;
+  reg  [NUM_PORTS-1:0] elig_reg;
+  reg  [NUM_PORTS-1:0] pre_cand_reg;
+  reg  [    SLOTS-1:0] slot_pre_reg;
 
-  wire    [NUM_PORTS-1:0] pre_cand_next = elig_next & ~window1_reg & ~window2_reg;
-  wire                    elig_en = elig_next != elig_reg;
-  wire                    pre_cand_en = pre_cand_next != pre_cand_reg;
+  wire [NUM_PORTS-1:0] pre_cand_next = elig_next & ~window1_reg & ~window2_reg;
+  wire                 elig_en = elig_next != elig_reg;
+  wire                 pre_cand_en = pre_cand_next != pre_cand_reg;
 
   // The slot candidates change only with the port candidates or the masks.
-  wire                    slot_pre_en = pre_cand_en | load_late_reg;
-  reg     [    SLOTS-1:0] slot_pre_next;
-  integer                 c;
-
-  always @* begin
-    slot_pre_next = {SLOTS{1'b0}};
-    for (c = 0; c < NUM_PORTS; c = c + 1) begin
-      slot_pre_next = slot_pre_next | (own_reg[c*SLOTS+:SLOTS] & {SLOTS{pre_cand_next[c]}});
-    end
-  end
+  wire                 slot_pre_en = pre_cand_en | load_late_reg;
+  wire [    SLOTS-1:0] slot_pre_next = owned_slots(own_reg, pre_cand_next);
 
   always @(posedge clk) begin
     if (!rst_n) elig_reg <= {NUM_PORTS{1'b0}};
@@ -139,7 +131,7 @@ module rp_sched_cal #(
     else if (slot_pre_en) slot_pre_reg <= slot_pre_next;
   end
 
-  wire    [NUM_PORTS-1:0] port_cand = pre_cand_reg & ~window1_reg;
+  wire [NUM_PORTS-1:0] port_cand = pre_cand_reg & ~window1_reg;
 
   // ==========================================================================
   // Search after the pointer
@@ -147,27 +139,19 @@ module rp_sched_cal #(
   // The pointer is held as the mask of slots after the last one taken. Each
   // group of 8 slots finds its own first slot and port, and the groups are
   // then searched as 8 bits.
-  reg                     sel_valid_reg;
-  reg     [   PORT_W-1:0] sel_port_reg;
-  reg     [    SLOTS-1:0] after_reg;
+  reg                  sel_valid_reg;
+  reg  [   PORT_W-1:0] sel_port_reg;
+  reg  [    SLOTS-1:0] after_reg;
 
   // Slots of the port evaluated in the previous cycle are registered as a
   // mask, so the search starts from flops alone. own_reg always holds the
   // calendar of the next cycle's search.
-  reg     [    SLOTS-1:0] slot_recent_reg;
-  reg     [    SLOTS-1:0] slot_recent_next;
-  wire    [NUM_PORTS-1:0] port_grant;
-  wire    [   PORT_W-1:0] port_next;
-  integer                 r;
+  reg  [    SLOTS-1:0] slot_recent_reg;
+  wire [NUM_PORTS-1:0] port_grant;
+  wire [   PORT_W-1:0] port_next;
+  wire [    SLOTS-1:0] slot_recent_next = owned_slots(own_reg, port_grant);
 
-  always @* begin
-    slot_recent_next = {SLOTS{1'b0}};
-    for (r = 0; r < NUM_PORTS; r = r + 1) begin
-      slot_recent_next = slot_recent_next | (own_reg[r*SLOTS+:SLOTS] & {SLOTS{port_grant[r]}});
-    end
-  end
-
-  wire slot_recent_en = eval | sel_valid_reg;
+  wire                 slot_recent_en = eval | sel_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) slot_recent_reg <= {SLOTS{1'b0}};
@@ -380,6 +364,19 @@ module rp_sched_cal #(
       assign claim[p*CLAIM_W+:CLAIM_W] = claim_reg;
     end
   endgenerate
+
+  // Slots owned by any of the given ports
+  function automatic [SLOTS-1:0] owned_slots;
+    input [NUM_PORTS*SLOTS-1:0] own;
+    input [NUM_PORTS-1:0] ports;
+    integer port;
+    begin
+      owned_slots = {SLOTS{1'b0}};
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin
+        owned_slots = owned_slots | (own[port*SLOTS+:SLOTS] & {SLOTS{ports[port]}});
+      end
+    end
+  endfunction
 
   function automatic [CLAIM_W-1:0] saturate;
     input [CLAIM_W:0] value;

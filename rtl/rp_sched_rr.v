@@ -9,15 +9,14 @@ module rp_sched_rr #(
     input  wire [INDEX_W-1:0] last,
     output wire               found,
     output wire               wrap,
-    output reg  [  WIDTH-1:0] grant,
     output reg  [INDEX_W-1:0] index
 );
 
   // ==========================================================================
   // Split at the pointer
   // ==========================================================================
-  // Entries after the pointer win; otherwise the search wraps to entry 0, which
-  // also returns the pointer entry itself when it is the only one set.
+  // Entries after the pointer win. Without one the search wraps to entry 0,
+  // which also returns the pointer entry itself when it is the only one set.
   reg     [WIDTH-1:0] after;
   integer             i;
 
@@ -33,8 +32,6 @@ module rp_sched_rr #(
   // ==========================================================================
   // First one of each half
   // ==========================================================================
-  // The prefix OR is built in log2(WIDTH) levels to keep the 64-slot
-  // calendar search short.
   wire [WIDTH-1:0] upper_below;
   wire [WIDTH-1:0] mask_below;
 
@@ -65,7 +62,7 @@ module rp_sched_rr #(
   wire    [  WIDTH-1:0] mask_first = mask & ~mask_below;
 
   // ==========================================================================
-  // Grant and its index
+  // Index of the first one
   // ==========================================================================
   // Both halves are encoded before the wrap select, so the select drives the
   // index bits and not every entry.
@@ -85,7 +82,6 @@ module rp_sched_rr #(
       upper_index[b] = |upper_bit;
       mask_index[b]  = |mask_bit;
     end
-    grant = wrap ? mask_first : upper_first;
     index = wrap ? mask_index : upper_index;
   end
 

@@ -62,7 +62,7 @@ module rp_sched_step #(
       wire [        SLOT_W-1:0] next;
 
       /* verilator lint_off PINCONNECTEMPTY */
-      // Only the index of the next queue is needed.
+      // The queue level needs no wrap flag
       rp_sched_rr #(
           .WIDTH  (QUEUES_PER_GRP),
           .INDEX_W(SLOT_W)
@@ -71,7 +71,6 @@ module rp_sched_step #(
           .last (ptr),
           .found(grp_cand[g]),
           .wrap (),
-          .grant(),
           .index(next)
       );
       /* verilator lint_on PINCONNECTEMPTY */
@@ -91,8 +90,6 @@ module rp_sched_step #(
   wire             g_found;
   wire             g_next_wrap;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Only the index of the next group is needed.
   rp_sched_rr #(
       .WIDTH  (CLASS_GROUPS),
       .INDEX_W(GRP_W)
@@ -101,10 +98,8 @@ module rp_sched_step #(
       .last (g_ptr),
       .found(g_found),
       .wrap (g_next_wrap),
-      .grant(),
       .index(g_next)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   wire              g_stay = g_pos[g_ptr] & grp_cand[g_ptr];
   wire [ GRP_W-1:0] g_sel = g_stay ? g_ptr : g_next;
