@@ -385,8 +385,21 @@ module rp_sched_drr #(
   // Pause, drop mode and credit can change after the step was chosen, so the
   // pick is checked against the status of its own cycle. A refused pick
   // commits nothing and the port is simply evaluated again.
+
+  // The status vectors are padded to a power of two, so that every index
+  // value selects a defined bit.
+  reg [  (1<<GQ_W)-1:0] q_elig_padded;
+  reg [(1<<PORT_W)-1:0] port_ready_padded;
+
+  always @(*) begin
+    q_elig_padded                    = {(1 << GQ_W) {1'b0}};
+    q_elig_padded[NUM_QUEUES-1:0]    = q_elig;
+    port_ready_padded                = {(1 << PORT_W) {1'b0}};
+    port_ready_padded[NUM_PORTS-1:0] = port_ready;
+  end
+
   wire s3_take = s3_nc_reg | s3_pick_reg;
-  wire s3_ok = q_elig[s3_queue_reg] & port_ready[s3_port_reg];
+  wire s3_ok = q_elig_padded[s3_queue_reg] & port_ready_padded[s3_port_reg];
   wire s3_commit = s3_valid_reg & (~s3_take | s3_ok);
 
   assign pick_valid = s3_valid_reg & s3_ok & (s3_nc_reg | s3_drr_pick_reg);
