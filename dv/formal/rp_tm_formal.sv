@@ -79,6 +79,15 @@ module rp_tm_formal (
   wire                      s_apb_pready;
   wire                      s_apb_pslverr;
 
+  // APB is idle in every proof
+  wire                      s_apb_psel = 1'b0;
+  wire                      s_apb_penable = 1'b0;
+  wire                      s_apb_pwrite = 1'b0;
+  wire [`RP_APB_ADDR_W-1:0] s_apb_paddr = {`RP_APB_ADDR_W{1'b0}};
+  wire [`RP_APB_DATA_W-1:0] s_apb_pwdata = {`RP_APB_DATA_W{1'b0}};
+  wire [               3:0] s_apb_pstrb = 4'b0000;
+  wire [               2:0] s_apb_pprot = 3'b000;
+
   rp_tm #(
       .NUM_PORTS      (NUM_PORTS),
       .QUEUES_PER_PORT(QUEUES_PER_PORT),
@@ -87,44 +96,7 @@ module rp_tm_formal (
       .COPY_ENTRIES   (8),
       .BUILD          (`RP_BUILD_FORMAL)
   ) u_tm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_enq_valid    (s_enq_valid),
-      .s_enq_ready    (s_enq_ready),
-      .s_enq_length   (s_enq_length),
-      .s_enq_port     (s_enq_port),
-      .s_enq_prio     (s_enq_prio),
-      .s_enq_dest     (s_enq_dest),
-      .s_enq_queue    (s_enq_queue),
-      .m_grant_valid  (m_grant_valid),
-      .m_grant_ready  (m_grant_ready),
-      .m_grant_cell   (m_grant_cell),
-      .m_grant_first  (m_grant_first),
-      .m_grant_last   (m_grant_last),
-      .m_grant_drop   (m_grant_drop),
-      .m_deq_valid    (m_deq_valid),
-      .m_deq_ready    (m_deq_ready),
-      .m_deq_cell     (m_deq_cell),
-      .m_deq_port     (m_deq_port),
-      .m_deq_queue    (m_deq_queue),
-      .m_deq_first    (m_deq_first),
-      .m_deq_last     (m_deq_last),
-      .m_deq_bytes    (m_deq_bytes),
-      .m_deq_mark     (m_deq_mark),
-      .credit_return  (credit_return),
-      .pause_rx       (pause_rx),
-      .xoff_tx        (xoff_tx),
-      .stat_sched_eval(stat_sched_eval),
-      .s_apb_psel     (1'b0),
-      .s_apb_penable  (1'b0),
-      .s_apb_pwrite   (1'b0),
-      .s_apb_paddr    ({`RP_APB_ADDR_W{1'b0}}),
-      .s_apb_pwdata   ({`RP_APB_DATA_W{1'b0}}),
-      .s_apb_pstrb    (4'b0000),
-      .s_apb_pprot    (3'b000),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_pslverr  (s_apb_pslverr)
+      .*
   );
 
   // ==========================================================================

@@ -71,46 +71,7 @@ module tb_gls_reset;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  rp_tm dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_enq_valid    (s_enq_valid),
-      .s_enq_ready    (s_enq_ready),
-      .s_enq_length   (s_enq_length),
-      .s_enq_port     (s_enq_port),
-      .s_enq_prio     (s_enq_prio),
-      .s_enq_dest     (s_enq_dest),
-      .s_enq_queue    (s_enq_queue),
-      .m_grant_valid  (m_grant_valid),
-      .m_grant_ready  (m_grant_ready),
-      .m_grant_cell   (m_grant_cell),
-      .m_grant_first  (m_grant_first),
-      .m_grant_last   (m_grant_last),
-      .m_grant_drop   (m_grant_drop),
-      .m_deq_valid    (m_deq_valid),
-      .m_deq_ready    (m_deq_ready),
-      .m_deq_cell     (m_deq_cell),
-      .m_deq_port     (m_deq_port),
-      .m_deq_queue    (m_deq_queue),
-      .m_deq_first    (m_deq_first),
-      .m_deq_last     (m_deq_last),
-      .m_deq_bytes    (m_deq_bytes),
-      .m_deq_mark     (m_deq_mark),
-      .credit_return  (credit_return),
-      .pause_rx       (pause_rx),
-      .xoff_tx        (xoff_tx),
-      .stat_sched_eval(stat_sched_eval),
-      .s_apb_psel     (s_apb_psel),
-      .s_apb_penable  (s_apb_penable),
-      .s_apb_pwrite   (s_apb_pwrite),
-      .s_apb_paddr    (s_apb_paddr),
-      .s_apb_pwdata   (s_apb_pwdata),
-      .s_apb_pstrb    (s_apb_pstrb),
-      .s_apb_pprot    (s_apb_pprot),
-      .s_apb_prdata   (s_apb_prdata),
-      .s_apb_pready   (s_apb_pready),
-      .s_apb_pslverr  (s_apb_pslverr)
-  );
+  rp_tm dut (.*);
 
   // ==========================================================================
   // Clock
