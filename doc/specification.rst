@@ -639,9 +639,10 @@ and the other tasks one each.
    ========  ==================================================================
 
 Every property except the trip is also written as a concurrent assertion,
-which the simulator runs in every top-level test. The cell, packet, order and
-service forms are in ``dv/checkers/rp_tm_prop_chk.sv``, and the drop-mode form
-is ``a_dropmode_no_xoff`` in ``dv/checkers/rp_tm_chk.sv``. In simulation the
+which the simulator runs in every top-level test. The cell forms are in
+``dv/checkers/rp_freelist_prop_chk.sv``, the packet, order and service forms
+in ``dv/checkers/rp_tm_prop_chk.sv``, and the drop-mode form is
+``a_dropmode_no_xoff`` in ``dv/checkers/rp_tm_chk.sv``. In simulation the
 packet and order checks cover every packet, multicast copies included, and the
 loss check covers every unicast packet. The service check counts the wait of a
 queue only in cycles that meet the service assumptions (section 12.5).

@@ -16,7 +16,9 @@ dv/checkers/rp_sched_chk.sv
 dv/checkers/rp_sched_cal_chk.sv
 dv/checkers/rp_pfcwd_chk.sv
 dv/checkers/rp_csr_chk.sv
+dv/checkers/rp_csr_count_chk.sv
 dv/checkers/rp_tm_chk.sv
+dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_tm_prop_chk.sv
 dv/checkers/rp_admit_cover.sv
 dv/checkers/rp_bufmgr_cover.sv
