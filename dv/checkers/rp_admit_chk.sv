@@ -41,53 +41,36 @@ module rp_admit_chk #(
   localparam FIFO_N = 8;
   localparam FIFO_W = $clog2(FIFO_N);
 
+  import rp_chk_pkg::*;
+
   // ==========================================================================
   // Request handshake
   // ==========================================================================
   a_enq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) s_enq_valid && !s_enq_ready |=> s_enq_valid)
-  else $error("rp_admit: s_enq_valid dropped before ready");
-
-  a_enq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_enq_valid && !s_enq_ready |=> $stable(
-      s_enq_length
-  ) && $stable(
-      s_enq_port
-  ) && $stable(
-      s_enq_prio
-  ) && $stable(
-      s_enq_dest
-  ) && $stable(
-      s_enq_queue
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_enq_valid, s_enq_ready, {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
   ))
-  else $error("rp_admit: s_enq payload changed before ready");
+  else $error("rp_admit: s_enq dropped or changed before ready");
 
   // ==========================================================================
   // Decision handshake
   // ==========================================================================
   a_dec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid && !m_dec_ready |=> m_dec_valid)
-  else $error("rp_admit: m_dec_valid dropped before ready");
-
-  a_dec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid && !m_dec_ready |=> $stable(
-      m_dec_drop
-  ) && $stable(
-      m_dec_ncells
-  ) && $stable(
-      m_dec_len
-  ) && $stable(
-      m_dec_port
-  ) && $stable(
-      m_dec_pg
-  ) && $stable(
-      m_dec_dest
-  ) && $stable(
-      m_dec_mark
-  ) && $stable(
-      m_dec_queue
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_dec_valid,
+      m_dec_ready,
+      {
+        m_dec_drop,
+        m_dec_ncells,
+        m_dec_len,
+        m_dec_port,
+        m_dec_pg,
+        m_dec_dest,
+        m_dec_mark,
+        m_dec_queue
+      }
   ))
-  else $error("rp_admit: m_dec payload changed before ready");
+  else $error("rp_admit: m_dec dropped or changed before ready");
 
   a_drop_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

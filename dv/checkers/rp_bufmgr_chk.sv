@@ -91,55 +91,58 @@ module rp_bufmgr_chk #(
   // ==========================================================================
   // Handshake stability
   // ==========================================================================
-  // verilog_format: off
-  property p_hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n)
-      (valid && !ready) |=> (valid && $stable(payload));
-  endproperty
-  // verilog_format: on
+  import rp_chk_pkg::*;
 
   a_dec_hold :
-  assert property (p_hold(
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
       s_dec_valid, s_dec_ready, {s_dec_drop, s_dec_ncells, s_dec_len, s_dec_dest}
   ))
   else $error("s_dec changed before its handshake");
 
   a_grant_hold :
-  assert property (p_hold(
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
       m_grant_valid, m_grant_ready, {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
   ))
   else $error("m_grant changed before its handshake");
 
   a_pkt_hold :
-  assert property (p_hold(m_pkt_valid, m_pkt_ready, {m_pkt_id, m_pkt_last, m_pkt_dest}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_pkt_valid, m_pkt_ready, {m_pkt_id, m_pkt_last, m_pkt_dest}
+  ))
   else $error("m_pkt changed before its handshake");
 
   a_ltw_hold :
-  assert property (p_hold(s_ltw_valid, s_ltw_ready, {s_ltw_cell, s_ltw_qd}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_ltw_valid, s_ltw_ready, {s_ltw_cell, s_ltw_qd}
+  ))
   else $error("s_ltw changed before its handshake");
 
   a_lpf_hold :
-  assert property (p_hold(s_lpf_valid, s_lpf_ready, s_lpf_cell))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_lpf_valid, s_lpf_ready, s_lpf_cell))
   else $error("s_lpf changed before its handshake");
 
   a_lrd_hold :
-  assert property (p_hold(s_lrd_valid, s_lrd_ready, s_lrd_cell))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_lrd_valid, s_lrd_ready, s_lrd_cell))
   else $error("s_lrd changed before its handshake");
 
   a_det_hold :
-  assert property (p_hold(s_det_valid, s_det_ready, {s_det_qd, s_det_count}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_det_valid, s_det_ready, {s_det_qd, s_det_count}
+  ))
   else $error("s_det changed before its handshake");
 
   a_dsc_hold :
-  assert property (p_hold(s_dsc_valid, s_dsc_ready, s_dsc_id))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_dsc_valid, s_dsc_ready, s_dsc_id))
   else $error("s_dsc changed before its handshake");
 
   a_rdec_hold :
-  assert property (p_hold(s_rdec_valid, s_rdec_ready, s_rdec_id))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_rdec_valid, s_rdec_ready, s_rdec_id
+  ))
   else $error("s_rdec changed before its handshake");
 
   a_wcr_hold :
-  assert property (p_hold(m_wcr_valid, m_wcr_ready, m_wcr_copy))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(m_wcr_valid, m_wcr_ready, m_wcr_copy))
   else $error("m_wcr changed before its handshake");
 
   // ==========================================================================
@@ -154,19 +157,19 @@ module rp_bufmgr_chk #(
   wire lpf_take = s_lpf_valid && s_lpf_ready;
 
   a_lrd_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) lrd_take |-> ##2 s_lrd_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(lrd_take, s_lrd_rsp_valid))
   else $error("link read response missing");
 
   a_lrd_rsp_only :
-  assert property (@(posedge clk) disable iff (!rst_n) s_lrd_rsp_valid |-> $past(lrd_take, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) p_asked(lrd_take, s_lrd_rsp_valid))
   else $error("link read response without request");
 
   a_lpf_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) lpf_take |-> ##2 s_lpf_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(lpf_take, s_lpf_rsp_valid))
   else $error("prefetch response missing");
 
   a_lpf_rsp_only :
-  assert property (@(posedge clk) disable iff (!rst_n) s_lpf_rsp_valid |-> $past(lpf_take, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) p_asked(lpf_take, s_lpf_rsp_valid))
   else $error("prefetch response without request");
 
   // ==========================================================================

@@ -66,6 +66,8 @@ module rp_deq_chk #(
   `include "rp_tm_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  import rp_chk_pkg::*;
+
   input wire clk;
   input wire rst_n;
   input wire ps_valid;
@@ -127,30 +129,26 @@ module rp_deq_chk #(
   // Handshakes
   // ==========================================================================
   a_deq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_deq_valid && !m_deq_ready |=> m_deq_valid && $stable(
-      {m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_deq_valid,
+      m_deq_ready,
+      {
+        m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark
+      }
   ))
   else $error("m_deq dropped or changed while stalled");
 
   a_lrd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_lrd_valid && !m_lrd_ready |=> m_lrd_valid && $stable(
-      m_lrd_cell
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(m_lrd_valid, m_lrd_ready, m_lrd_cell))
   else $error("m_lrd dropped or changed while stalled");
 
   a_crd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_crd_valid && !m_crd_ready |=> m_crd_valid && $stable(
-      m_crd_copy
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(m_crd_valid, m_crd_ready, m_crd_copy))
   else $error("m_crd dropped or changed while stalled");
 
   a_rdec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_rdec_valid && !m_rdec_ready |=> m_rdec_valid && $stable(
-      m_rdec_id
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_rdec_valid, m_rdec_ready, m_rdec_id
   ))
   else $error("m_rdec dropped or changed while stalled");
 
@@ -159,13 +157,15 @@ module rp_deq_chk #(
   else $error("link and copy reads requested together");
 
   a_lrd_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_lrd_valid && m_lrd_ready |-> ##2 m_lrd_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(
+      m_lrd_valid && m_lrd_ready, m_lrd_rsp_valid
+  ))
   else $error("link read response missing");
 
   a_crd_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_crd_valid && m_crd_ready |-> ##2 m_crd_rsp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(
+      m_crd_valid && m_crd_ready, m_crd_rsp_valid
+  ))
   else $error("copy read response missing");
 
   // ==========================================================================

@@ -133,43 +133,36 @@ module rp_mcast_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  // verilog_format: off
-  property p_hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n)
-      (valid && !ready) |=> (valid && $stable(payload));
-  endproperty
-
-  property p_answer(take, rsp_valid);
-    @(posedge clk) disable iff (!rst_n) take |-> ##2 rsp_valid;
-  endproperty
-
-  property p_asked(take, rsp_valid);
-    @(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(take, 2);
-  endproperty
-  // verilog_format: on
+  import rp_chk_pkg::*;
 
   a_app_hold :
-  assert property (p_hold(m_app_valid, m_app_ready, {m_app_queue, m_app_qd, m_app_tail}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_app_valid, m_app_ready, {m_app_queue, m_app_qd, m_app_tail}
+  ))
   else $error("rp_mcast: append changed before its handshake");
 
   a_pkt_hold :
-  assert property (p_hold(s_pkt_valid, s_pkt_ready, {s_pkt_id, s_pkt_last, s_pkt_dest}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_pkt_valid, s_pkt_ready, {s_pkt_id, s_pkt_last, s_pkt_dest}
+  ))
   else $error("rp_mcast: completed packet changed before its handshake");
 
   a_ctw_hold :
-  assert property (p_hold(s_ctw_valid, s_ctw_ready, {s_ctw_copy, s_ctw_qd}))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_ctw_valid, s_ctw_ready, {s_ctw_copy, s_ctw_qd}
+  ))
   else $error("rp_mcast: copy link write changed before its handshake");
 
   a_cpf_hold :
-  assert property (p_hold(s_cpf_valid, s_cpf_ready, s_cpf_copy))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_cpf_valid, s_cpf_ready, s_cpf_copy))
   else $error("rp_mcast: copy prefetch changed before its handshake");
 
   a_crd_hold :
-  assert property (p_hold(s_crd_valid, s_crd_ready, s_crd_copy))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_crd_valid, s_crd_ready, s_crd_copy))
   else $error("rp_mcast: copy read changed before its handshake");
 
   a_wcr_hold :
-  assert property (p_hold(s_wcr_valid, s_wcr_ready, s_wcr_copy))
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(s_wcr_valid, s_wcr_ready, s_wcr_copy))
   else $error("rp_mcast: walker copy read changed before its handshake");
 
   wire cpf_take = s_cpf_valid && s_cpf_ready;
@@ -177,27 +170,27 @@ module rp_mcast_chk #(
   wire wcr_take = s_wcr_valid && s_wcr_ready;
 
   a_cpf_rsp :
-  assert property (p_answer(cpf_take, s_cpf_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(cpf_take, s_cpf_rsp_valid))
   else $error("rp_mcast: copy prefetch not answered after two cycles");
 
   a_cpf_rsp_only :
-  assert property (p_asked(cpf_take, s_cpf_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_asked(cpf_take, s_cpf_rsp_valid))
   else $error("rp_mcast: copy prefetch answer without a request");
 
   a_crd_rsp :
-  assert property (p_answer(crd_take, s_crd_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(crd_take, s_crd_rsp_valid))
   else $error("rp_mcast: copy read not answered after two cycles");
 
   a_crd_rsp_only :
-  assert property (p_asked(crd_take, s_crd_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_asked(crd_take, s_crd_rsp_valid))
   else $error("rp_mcast: copy read answer without a request");
 
   a_wcr_rsp :
-  assert property (p_answer(wcr_take, s_wcr_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_answer(wcr_take, s_wcr_rsp_valid))
   else $error("rp_mcast: walker copy read not answered after two cycles");
 
   a_wcr_rsp_only :
-  assert property (p_asked(wcr_take, s_wcr_rsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) p_asked(wcr_take, s_wcr_rsp_valid))
   else $error("rp_mcast: walker copy read answer without a request");
 
   a_one_entry_read :

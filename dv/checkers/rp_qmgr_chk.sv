@@ -73,6 +73,8 @@ module rp_qmgr_chk #(
   `include "rp_tm_params.vh"
   // verilator lint_on UNUSEDPARAM
 
+  import rp_chk_pkg::*;
+
   localparam RSP_LAT = `RP_LINK_RD_LAT;
   localparam [GQ_W:0] QUEUE_COUNT = (GQ_W + 1)'(NUM_QUEUES);
 
@@ -141,45 +143,35 @@ module rp_qmgr_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  a_app_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_app_valid && !s_app_ready |=> s_app_valid && $stable(
-      {s_app_queue, s_app_qd, s_app_tail}
+  a_app_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_app_valid, s_app_ready, {s_app_queue, s_app_qd, s_app_tail}
   ))
   else $error("s_app dropped or changed before its handshake");
 
-  a_ltw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_ltw_valid && !m_ltw_ready |=> m_ltw_valid && $stable(
-      {m_ltw_cell, m_ltw_qd}
+  a_ltw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_ltw_valid, m_ltw_ready, {m_ltw_cell, m_ltw_qd}
   ))
   else $error("m_ltw dropped or changed before its handshake");
 
-  a_ctw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_ctw_valid && !m_ctw_ready |=> m_ctw_valid && $stable(
-      {m_ctw_copy, m_ctw_qd}
+  a_ctw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_ctw_valid, m_ctw_ready, {m_ctw_copy, m_ctw_qd}
   ))
   else $error("m_ctw dropped or changed before its handshake");
 
-  a_lpf_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_lpf_valid && !m_lpf_ready |=> m_lpf_valid && $stable(
-      m_lpf_cell
-  ))
+  a_lpf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(m_lpf_valid, m_lpf_ready, m_lpf_cell))
   else $error("m_lpf dropped or changed before its handshake");
 
-  a_cpf_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_cpf_valid && !m_cpf_ready |=> m_cpf_valid && $stable(
-      m_cpf_copy
-  ))
+  a_cpf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(m_cpf_valid, m_cpf_ready, m_cpf_copy))
   else $error("m_cpf dropped or changed before its handshake");
 
-  a_det_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_det_valid && !m_det_ready |=> m_det_valid && $stable(
-      {m_det_qd, m_det_count}
+  a_det_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_det_valid, m_det_ready, {m_det_qd, m_det_count}
   ))
   else $error("m_det dropped or changed before its handshake");
 

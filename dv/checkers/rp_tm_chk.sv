@@ -62,38 +62,40 @@ module rp_tm_chk #(
   localparam MULTICAST = NUM_QUEUES;
   localparam REQ_DEPTH = 64;
 
+  import rp_chk_pkg::*;
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
   a_enq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_enq_valid && !s_enq_ready |=> s_enq_valid &&
-      $stable(
-      {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_enq_valid, s_enq_ready, {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
   ))
   else $error("s_enq request changed before it was accepted");
 
   a_grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_grant_valid && !m_grant_ready |=> m_grant_valid &&
-      $stable(
-      {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_grant_valid, m_grant_ready, {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
   ))
   else $error("m_grant beat changed before it was taken");
 
   a_deq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_deq_valid && !m_deq_ready |=> m_deq_valid &&
-      $stable(
-      {m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_deq_valid,
+      m_deq_ready,
+      {
+        m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark
+      }
   ))
   else $error("m_deq cell changed before it was taken");
 
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable &&
-      $stable(
-      {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_apb_psel && s_apb_penable,
+      s_apb_pready,
+      {
+        s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot
+      }
   ))
   else $error("APB access changed before it completed");
 

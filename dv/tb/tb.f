@@ -3,6 +3,7 @@
 -F rtl/rp_tm.f
 -F dv/models/models.f
 dv/checkers/rp_cover_pkg.sv
+dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_admit_chk.sv
 dv/checkers/rp_admit_grp_chk.sv
 dv/checkers/rp_admit_queue_chk.sv

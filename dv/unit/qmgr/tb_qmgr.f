@@ -7,5 +7,6 @@ rtl/rp_qmgr_prefetch.v
 rtl/rp_qmgr_flush.v
 rtl/rp_qmgr.v
 -F dv/models/models.f
+dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_qmgr_chk.sv
 dv/unit/qmgr/tb_qmgr.sv
