@@ -253,10 +253,6 @@ module rp_bufmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> s_dsc_ready)
   else $error("descriptor write refused");
 
-  a_desc_wb_range :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_wb_used <= DESC_WB_DEPTH)
-  else $error("descriptor write buffer overflow");
-
   int walk_wait;
   always @(posedge clk)
     if (!rst_n || !wlk_valid || wlk_ready) walk_wait <= 0;

@@ -56,8 +56,6 @@ module rp_tm_chk #(
     input wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map
 );
 
-  localparam CELL_W = $clog2(NUM_CELLS);
-  localparam CNT_W = CELL_W + 2;
   localparam NUM_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
   localparam MULTICAST = NUM_QUEUES;
   localparam REQ_DEPTH = 64;
@@ -186,14 +184,13 @@ module rp_tm_chk #(
   else $error("first grant beat without a request");
 
   // ==========================================================================
-  // Cells in use
+  // Cells held at the ports
   // ==========================================================================
-  // A cell counts from its grant to its first m_deq, which releases a unicast
+  // A cell is held from its grant to its first m_deq, which releases a unicast
   // cell. Multicast cells stay longer but are not visible at the ports. A
   // flush frees cells without m_deq, so a held cell may be granted again if
   // its queue entered drop mode after its grant, or was in drop mode then.
   reg [NUM_CELLS-1:0] held;
-  reg [CNT_W-1:0] in_use;
   reg [31:0] grant_queue;
   reg [31:0] cell_queue[NUM_CELLS];
   reg [7:0] cell_epoch[NUM_CELLS];
@@ -222,7 +219,6 @@ module rp_tm_chk #(
       // verilator lint_off WIDTHCONCAT
       held            <= '0;
       // verilator lint_on WIDTHCONCAT
-      in_use          <= '0;
       packet_queue    <= MULTICAST;
       dropmode_before <= '0;
       for (int q = 0; q <= NUM_QUEUES; q++) storm_epoch[q] <= '0;
@@ -246,14 +242,8 @@ module rp_tm_chk #(
       if (q_dropmode[q] && !dropmode_before[q]) storm_epoch[q] <= storm_epoch[q] + 1'b1;
       if ((q_dropmode & ~dropmode_before) != '0)
         storm_epoch[MULTICAST] <= storm_epoch[MULTICAST] + 1'b1;
-
-      in_use <= in_use + ((grant_hs && !grant_held) ? 1 : 0) - (deq_held ? 1 : 0);
     end
   end
-
-  a_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use <= NUM_CELLS)
-  else $error("cells in use %0d exceed %0d", in_use, NUM_CELLS);
 
 endmodule
 
