@@ -83,7 +83,6 @@ module rp_bufmgr_chk #(
     input logic [                  2:0] desc_wb_used
 );
 
-  localparam int CELL_W = $clog2(NUM_CELLS);
   localparam int LINK_WB_DEPTH = 4;
   localparam int DESC_WB_DEPTH = 7;
   localparam int WALK_WAIT_MAX = 7;

@@ -30,18 +30,11 @@ module tb_csr #(
   localparam int TIMEOUT = 16;
   localparam realtime DRIVE_DELAY = 200ps;
 
-  localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_MALFORMED_DROPS = 16'h0040;
   localparam bit [15:0] REG_LOSSLESS_DROPS = 16'h0044;
   localparam bit [15:0] REG_COPY_DROPS = 16'h0048;
   localparam bit [15:0] REG_CREDIT_OVERFLOW = 16'h004C;
-  localparam bit [15:0] REG_SHARED_USED = 16'h0050;
-  localparam bit [15:0] REG_FREE_CELLS = 16'h0054;
   localparam bit [15:0] REG_Q_DROPS = 16'h2000;
-  localparam bit [15:0] REG_Q_MARKS = 16'h2400;
-  localparam bit [15:0] REG_Q_STORMS = 16'h2800;
-  localparam bit [15:0] REG_Q_RESTORES = 16'h2C00;
-  localparam bit [31:0] ID_VALUE = 32'h5250_5400 + BUILD;
 
   // Counter index: four per-queue arrays, then the three block counters
   localparam int KIND_DROPS = 0;
