@@ -14,5 +14,6 @@ rtl/rp_bufmgr.v
 -F dv/models/models.f
 dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_bufmgr_chk.sv
+dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_wbuf_chk.sv
 dv/unit/bufmgr/tb_bufmgr.sv
