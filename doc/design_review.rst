@@ -93,7 +93,7 @@ cases below before it was taken.
    5    A counter read meets a drain write of the same word                 Medium    The read adds the RAM word, the drain in flight and   unit_csr_a
                                                                                       the pending count
    6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a,
-        count before the drain comes around                                           cycles in build A), asserted in the checker           rp_csr_chk
+        count before the drain comes around                                           cycles in build A), asserted in the checker           rp_csr_count_chk
    7    An idle free list with a non-empty stack moves one pointer pair     Medium    The cache spills at six pointers and refills at two,  top_pwr_idle
         between cache and RAM every cycle and never stops enabling the                so an idle list leaves its RAM alone
         RAM
