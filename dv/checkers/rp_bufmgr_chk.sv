@@ -87,11 +87,11 @@ module rp_bufmgr_chk #(
   localparam int DESC_WB_DEPTH = 7;
   localparam int WALK_WAIT_MAX = 7;
 
+  import rp_chk_pkg::*;
+
   // ==========================================================================
   // Handshake stability
   // ==========================================================================
-  import rp_chk_pkg::*;
-
   a_dec_hold :
   assert property (@(posedge clk) disable iff (!rst_n) p_hold(
       s_dec_valid, s_dec_ready, {s_dec_drop, s_dec_ncells, s_dec_len, s_dec_dest}

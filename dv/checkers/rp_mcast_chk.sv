@@ -130,11 +130,11 @@ module rp_mcast_chk #(
   input wire [1:0] bank_has;
   input wire [COPY_W:0] free_total;
 
+  import rp_chk_pkg::*;
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  import rp_chk_pkg::*;
-
   a_app_hold :
   assert property (@(posedge clk) disable iff (!rst_n) p_hold(
       m_app_valid, m_app_ready, {m_app_queue, m_app_qd, m_app_tail}
