@@ -560,12 +560,19 @@ module rp_sched_drr #(
 
       assign g_ptr[p*GRP_W+:GRP_W] = ptr_reg;
 
-      // The DRR of a port is stuck while its current group has a positive
-      // deficit and that group's current queue is in flight with a positive
-      // deficit. Such a port is left out of the calendar search.
+      // The group vectors are padded to a power of two, so that every
+      // pointer value selects a defined entry.
       wire [GRP_W-1:0] cur_group = ptr_reg;
-      wire [CLASS_GROUPS*SLOT_W-1:0] port_q_ptr = q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W];
-      wire [CLASS_GROUPS-1:0] port_g_pos = g_pos[p*CLASS_GROUPS+:CLASS_GROUPS];
+      reg [(1<<GRP_W)*SLOT_W-1:0] port_q_ptr;
+      reg [(1<<GRP_W)-1:0] port_g_pos;
+
+      always @* begin
+        port_q_ptr                          = {((1 << GRP_W) * SLOT_W) {1'b0}};
+        port_q_ptr[CLASS_GROUPS*SLOT_W-1:0] = q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W];
+        port_g_pos                          = {(1 << GRP_W) {1'b0}};
+        port_g_pos[CLASS_GROUPS-1:0]        = g_pos[p*CLASS_GROUPS+:CLASS_GROUPS];
+      end
+
       wire [QUEUES_PER_PORT-1:0] port_q_hold = q_hold[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
       wire [SLOT_W-1:0] cur_slot = port_q_ptr[cur_group*SLOT_W+:SLOT_W];
       wire [QID_W-1:0] cur_local;
@@ -578,6 +585,9 @@ module rp_sched_drr #(
         assign cur_local = cur_slot[QID_W-1:0];
       end
 
+      // The DRR of a port is stuck while its current group has a positive
+      // deficit and that group's current queue is in flight with a positive
+      // deficit. Such a port is left out of the calendar search.
       assign port_stuck[p] = port_g_pos[cur_group] & port_q_hold[cur_local];
     end
   endgenerate

@@ -101,10 +101,42 @@ module rp_sched_step #(
       .index(g_next)
   );
 
-  wire              g_stay = g_pos[g_ptr] & grp_cand[g_ptr];
+  // The group vectors are padded to a power of two, so that every pointer
+  // value selects a defined entry.
+  localparam GRP_SLOTS = 1 << GRP_W;
+
+  reg [       GRP_SLOTS-1:0] g_pos_padded;
+  reg [       GRP_SLOTS-1:0] grp_cand_padded;
+  reg [       GRP_SLOTS-1:0] grp_stay_padded;
+  reg [       GRP_SLOTS-1:0] grp_hold_padded;
+  reg [       GRP_SLOTS-1:0] grp_next_pos_padded;
+  reg [       GRP_SLOTS-1:0] grp_next_elig_padded;
+  reg [GRP_SLOTS*SLOT_W-1:0] q_ptr_padded;
+  reg [GRP_SLOTS*SLOT_W-1:0] grp_next_padded;
+
+  always @* begin
+    g_pos_padded                             = {GRP_SLOTS{1'b0}};
+    g_pos_padded[CLASS_GROUPS-1:0]           = g_pos;
+    grp_cand_padded                          = {GRP_SLOTS{1'b0}};
+    grp_cand_padded[CLASS_GROUPS-1:0]        = grp_cand;
+    grp_stay_padded                          = {GRP_SLOTS{1'b0}};
+    grp_stay_padded[CLASS_GROUPS-1:0]        = grp_stay;
+    grp_hold_padded                          = {GRP_SLOTS{1'b0}};
+    grp_hold_padded[CLASS_GROUPS-1:0]        = grp_hold;
+    grp_next_pos_padded                      = {GRP_SLOTS{1'b0}};
+    grp_next_pos_padded[CLASS_GROUPS-1:0]    = grp_next_pos;
+    grp_next_elig_padded                     = {GRP_SLOTS{1'b0}};
+    grp_next_elig_padded[CLASS_GROUPS-1:0]   = grp_next_elig;
+    q_ptr_padded                             = {(GRP_SLOTS * SLOT_W) {1'b0}};
+    q_ptr_padded[CLASS_GROUPS*SLOT_W-1:0]    = q_ptr;
+    grp_next_padded                          = {(GRP_SLOTS * SLOT_W) {1'b0}};
+    grp_next_padded[CLASS_GROUPS*SLOT_W-1:0] = grp_next;
+  end
+
+  wire              g_stay = g_pos_padded[g_ptr] & grp_cand_padded[g_ptr];
   wire [ GRP_W-1:0] g_sel = g_stay ? g_ptr : g_next;
-  wire [SLOT_W-1:0] sel_ptr = q_ptr[g_sel*SLOT_W+:SLOT_W];
-  wire [SLOT_W-1:0] sel_next = grp_next[g_sel*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] sel_ptr = q_ptr_padded[g_sel*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] sel_next = grp_next_padded[g_sel*SLOT_W+:SLOT_W];
 
   // ==========================================================================
   // Step decision
@@ -128,14 +160,14 @@ module rp_sched_step #(
     if (!step_nc && g_found) begin
       step_g_move = !g_stay;
       step_wrap   = !g_stay & g_next_wrap;
-      step_g_fill = !g_stay & !g_pos[g_next];
-      if (grp_stay[g_sel]) begin
+      step_g_fill = !g_stay & !g_pos_padded[g_next];
+      if (grp_stay_padded[g_sel]) begin
         step_pick = 1'b1;
-      end else if (!grp_hold[g_sel]) begin
+      end else if (!grp_hold_padded[g_sel]) begin
         step_q_move = 1'b1;
         step_slot   = sel_next;
-        step_pick   = grp_next_elig[g_sel];
-        step_q_fill = !grp_next_pos[g_sel];
+        step_pick   = grp_next_elig_padded[g_sel];
+        step_q_fill = !grp_next_pos_padded[g_sel];
       end
     end
   end
