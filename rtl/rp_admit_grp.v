@@ -58,6 +58,7 @@ module rp_admit_grp #(
   localparam NCELL_W = `RP_NCELL_W;
   localparam REL_W = NCELL_W + 1;
   localparam ARITH_W = ((CNT_W > REL_W) ? CNT_W : REL_W) + 1;
+  localparam COUNTS_W = 3 * CNT_W;
 
   integer g;
   genvar gp;
@@ -189,16 +190,13 @@ module rp_admit_grp #(
   // irw, which is the merge order, so its enables need no merge flags.
   wire               ird_on_charge = ird_up_valid_reg & commit_live & ird_at_charge_reg;
   wire               irw_on_charge = irw_up_valid_reg & commit_live & irw_at_charge_reg;
-  wire               irw_on_ird = irw_on_ird_reg;
 
   wire               charge_slot = commit_live;
   wire               ird_slot = ird_up_valid_reg & ~ird_on_charge;
-  wire               irw_slot = irw_up_valid_reg & ~irw_on_charge & ~irw_on_ird;
+  wire               irw_slot = irw_up_valid_reg & ~irw_on_charge & ~irw_on_ird_reg;
 
   // The merged release sums are formed in the read stage. charge_rel_reg
   // assumes a live charge and is used only with one.
-  wire [  REL_W-1:0] charge_rel = charge_rel_reg;
-  wire [  REL_W-1:0] ird_rel = ird_rel_reg;
   wire [  REL_W-1:0] irw_rel = {1'b0, irw_up_cells_reg};
 
   // ==========================================================================
@@ -224,7 +222,7 @@ module rp_admit_grp #(
       .cur_min    (chg_op_min_reg),
       .cur_shared (chg_op_shared_reg),
       .cur_hdrm   (chg_op_hdrm_reg),
-      .rel_cells  (charge_rel),
+      .rel_cells  (charge_rel_reg),
       .add_min    ({NCELL_W{1'b0}}),
       .add_shared ({NCELL_W{1'b0}}),
       .add_hdrm   ({NCELL_W{1'b0}}),
@@ -244,7 +242,7 @@ module rp_admit_grp #(
       .cur_min    (chg_op_min_reg),
       .cur_shared (chg_op_shared_reg),
       .cur_hdrm   (chg_op_hdrm_reg),
-      .rel_cells  (charge_rel),
+      .rel_cells  (charge_rel_reg),
       .add_min    (charge_min),
       .add_shared (charge_shared),
       .add_hdrm   (charge_hdrm),
@@ -264,7 +262,7 @@ module rp_admit_grp #(
       .cur_min    (ird_op_min_reg),
       .cur_shared (ird_op_shared_reg),
       .cur_hdrm   (ird_op_hdrm_reg),
-      .rel_cells  (ird_rel),
+      .rel_cells  (ird_rel_reg),
       .add_min    ({NCELL_W{1'b0}}),
       .add_shared ({NCELL_W{1'b0}}),
       .add_hdrm   ({NCELL_W{1'b0}}),
@@ -298,12 +296,11 @@ module rp_admit_grp #(
   // with its kept counts if the packet does not commit. commit_fire settles
   // late, so it selects these values once rather than in every group's enable,
   // and through AND-OR so that the two splits are not merged into one.
-  wire [CNT_W-1:0] charge_min_next = ({CNT_W{commit_fire}} & charged_min) |
-                                     ({CNT_W{~commit_fire}} & kept_min);
-  wire [CNT_W-1:0] charge_shared_next = ({CNT_W{commit_fire}} & charged_shared) |
-                                        ({CNT_W{~commit_fire}} & kept_shared);
-  wire [CNT_W-1:0] charge_hdrm_next = ({CNT_W{commit_fire}} & charged_hdrm) |
-                                      ({CNT_W{~commit_fire}} & kept_hdrm);
+  wire [COUNTS_W-1:0] charge_next = ({COUNTS_W{commit_fire}} &
+                                     {charged_min, charged_shared, charged_hdrm}) |
+                                    ({COUNTS_W{~commit_fire}} & {kept_min, kept_shared, kept_hdrm});
+  wire [COUNTS_W-1:0] ird_next = {ird_next_min, ird_next_shared, ird_next_hdrm};
+  wire [COUNTS_W-1:0] irw_next = {irw_next_min, irw_next_shared, irw_next_hdrm};
 
   // ==========================================================================
   // Group write
@@ -314,13 +311,7 @@ module rp_admit_grp #(
       wire hit_ird = ird_up_sel_reg[gp];
       wire hit_irw = irw_up_sel_reg[gp];
       wire grp_en = hit_charge | hit_ird | hit_irw;
-
-      wire [CNT_W-1:0] min_next = hit_charge ? charge_min_next :
-                                  hit_ird ? ird_next_min : irw_next_min;
-      wire [CNT_W-1:0] shared_next = hit_charge ? charge_shared_next :
-                                     hit_ird ? ird_next_shared : irw_next_shared;
-      wire [CNT_W-1:0] hdrm_next = hit_charge ? charge_hdrm_next :
-                                   hit_ird ? ird_next_hdrm : irw_next_hdrm;
+      wire [COUNTS_W-1:0] counts_next = hit_charge ? charge_next : hit_ird ? ird_next : irw_next;
 
       always @(posedge clk)
         if (!rst_n) begin
@@ -328,9 +319,8 @@ module rp_admit_grp #(
           shared_used_reg[gp*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
           hdrm_used_reg[gp*CNT_W+:CNT_W]   <= {CNT_W{1'b0}};
         end else if (grp_en) begin
-          min_used_reg[gp*CNT_W+:CNT_W]    <= min_next;
-          shared_used_reg[gp*CNT_W+:CNT_W] <= shared_next;
-          hdrm_used_reg[gp*CNT_W+:CNT_W]   <= hdrm_next;
+          {min_used_reg[gp*CNT_W+:CNT_W], shared_used_reg[gp*CNT_W+:CNT_W],
+           hdrm_used_reg[gp*CNT_W+:CNT_W]} <= counts_next;
         end
     end
   endgenerate
@@ -342,68 +332,78 @@ module rp_admit_grp #(
   // written now takes the written value instead of the read one.
   wire [PGI_W-1:0] charge_grp_next = advance ? pre_grp : charge_grp;
 
-  wire chg_fwd_charge = charge_slot & (~advance | (charge_grp == pre_grp));
-  wire chg_fwd_ird = ~chg_fwd_charge & ird_up_valid_reg & (ird_up_grp_reg == charge_grp_next);
-  wire chg_fwd_irw = ~chg_fwd_charge & ~chg_fwd_ird & irw_up_valid_reg &
-                     (irw_up_grp_reg == charge_grp_next);
-  wire chg_keep = ~chg_fwd_charge & ~chg_fwd_ird & ~chg_fwd_irw;
+  wire chg_hit_charge = charge_slot & (~advance | (charge_grp == pre_grp));
+  wire chg_hit_ird = ird_up_valid_reg & (ird_up_grp_reg == charge_grp_next);
+  wire chg_hit_irw = irw_up_valid_reg & (irw_up_grp_reg == charge_grp_next);
 
-  wire ird_fwd_charge = charge_slot & (charge_grp == ird_grp_reg);
-  wire ird_fwd_ird = ~ird_fwd_charge & ird_up_valid_reg & (ird_up_grp_reg == ird_grp_reg);
-  wire ird_fwd_irw = ~ird_fwd_charge & ~ird_fwd_ird & irw_up_valid_reg &
-                     (irw_up_grp_reg == ird_grp_reg);
-  wire ird_keep = ~ird_fwd_charge & ~ird_fwd_ird & ~ird_fwd_irw;
+  wire ird_hit_charge = charge_slot & (charge_grp == ird_grp_reg);
+  wire ird_hit_ird = ird_up_valid_reg & (ird_up_grp_reg == ird_grp_reg);
+  wire ird_hit_irw = irw_up_valid_reg & (irw_up_grp_reg == ird_grp_reg);
 
-  wire irw_fwd_charge = charge_slot & (charge_grp == irw_grp_reg);
-  wire irw_fwd_ird = ~irw_fwd_charge & ird_up_valid_reg & (ird_up_grp_reg == irw_grp_reg);
-  wire irw_fwd_irw = ~irw_fwd_charge & ~irw_fwd_ird & irw_up_valid_reg &
-                     (irw_up_grp_reg == irw_grp_reg);
-  wire irw_keep = ~irw_fwd_charge & ~irw_fwd_ird & ~irw_fwd_irw;
+  wire irw_hit_charge = charge_slot & (charge_grp == irw_grp_reg);
+  wire irw_hit_ird = ird_up_valid_reg & (ird_up_grp_reg == irw_grp_reg);
+  wire irw_hit_irw = irw_up_valid_reg & (irw_up_grp_reg == irw_grp_reg);
 
   // The charge slot reads through the decision read when the pipeline moves,
   // and keeps its own counts while it stalls.
-  wire [CNT_W-1:0] chg_base_min = advance ? rd_min : chg_op_min_reg;
-  wire [CNT_W-1:0] chg_base_shared = advance ? rd_shared : chg_op_shared_reg;
-  wire [CNT_W-1:0] chg_base_hdrm = advance ? rd_hdrm : chg_op_hdrm_reg;
+  wire [COUNTS_W-1:0] chg_read = advance ? {rd_min, rd_shared, rd_hdrm} :
+                                 {chg_op_min_reg, chg_op_shared_reg, chg_op_hdrm_reg};
+  wire [COUNTS_W-1:0] ird_read = {ird_rd_min, ird_rd_shared, ird_rd_hdrm};
+  wire [COUNTS_W-1:0] irw_read = {irw_rd_min, irw_rd_shared, irw_rd_hdrm};
+  wire [COUNTS_W-1:0] chg_op_next;
+  wire [COUNTS_W-1:0] ird_op_next;
+  wire [COUNTS_W-1:0] irw_op_next;
 
-  wire [CNT_W-1:0] chg_op_min_next = ({CNT_W{chg_fwd_charge}} & charge_min_next) |
-                                     ({CNT_W{chg_fwd_ird}} & ird_next_min) |
-                                     ({CNT_W{chg_fwd_irw}} & irw_next_min) |
-                                     ({CNT_W{chg_keep}} & chg_base_min);
-  wire [CNT_W-1:0] chg_op_shared_next = ({CNT_W{chg_fwd_charge}} & charge_shared_next) |
-                                        ({CNT_W{chg_fwd_ird}} & ird_next_shared) |
-                                        ({CNT_W{chg_fwd_irw}} & irw_next_shared) |
-                                        ({CNT_W{chg_keep}} & chg_base_shared);
-  wire [CNT_W-1:0] chg_op_hdrm_next = ({CNT_W{chg_fwd_charge}} & charge_hdrm_next) |
-                                      ({CNT_W{chg_fwd_ird}} & ird_next_hdrm) |
-                                      ({CNT_W{chg_fwd_irw}} & irw_next_hdrm) |
-                                      ({CNT_W{chg_keep}} & chg_base_hdrm);
+  rp_admit_fwd #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES)
+  ) u_fwd_chg (
+      .match_charge (chg_hit_charge),
+      .match_ird    (chg_hit_ird),
+      .match_irw    (chg_hit_irw),
+      .charge_counts(charge_next),
+      .ird_counts   (ird_next),
+      .irw_counts   (irw_next),
+      .read_counts  (chg_read),
+      .counts       (chg_op_next)
+  );
 
-  wire [CNT_W-1:0] ird_op_min_next = ({CNT_W{ird_fwd_charge}} & charge_min_next) |
-                                     ({CNT_W{ird_fwd_ird}} & ird_next_min) |
-                                     ({CNT_W{ird_fwd_irw}} & irw_next_min) |
-                                     ({CNT_W{ird_keep}} & ird_rd_min);
-  wire [CNT_W-1:0] ird_op_shared_next = ({CNT_W{ird_fwd_charge}} & charge_shared_next) |
-                                        ({CNT_W{ird_fwd_ird}} & ird_next_shared) |
-                                        ({CNT_W{ird_fwd_irw}} & irw_next_shared) |
-                                        ({CNT_W{ird_keep}} & ird_rd_shared);
-  wire [CNT_W-1:0] ird_op_hdrm_next = ({CNT_W{ird_fwd_charge}} & charge_hdrm_next) |
-                                      ({CNT_W{ird_fwd_ird}} & ird_next_hdrm) |
-                                      ({CNT_W{ird_fwd_irw}} & irw_next_hdrm) |
-                                      ({CNT_W{ird_keep}} & ird_rd_hdrm);
+  rp_admit_fwd #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES)
+  ) u_fwd_ird (
+      .match_charge (ird_hit_charge),
+      .match_ird    (ird_hit_ird),
+      .match_irw    (ird_hit_irw),
+      .charge_counts(charge_next),
+      .ird_counts   (ird_next),
+      .irw_counts   (irw_next),
+      .read_counts  (ird_read),
+      .counts       (ird_op_next)
+  );
 
-  wire [CNT_W-1:0] irw_op_min_next = ({CNT_W{irw_fwd_charge}} & charge_min_next) |
-                                     ({CNT_W{irw_fwd_ird}} & ird_next_min) |
-                                     ({CNT_W{irw_fwd_irw}} & irw_next_min) |
-                                     ({CNT_W{irw_keep}} & irw_rd_min);
-  wire [CNT_W-1:0] irw_op_shared_next = ({CNT_W{irw_fwd_charge}} & charge_shared_next) |
-                                        ({CNT_W{irw_fwd_ird}} & ird_next_shared) |
-                                        ({CNT_W{irw_fwd_irw}} & irw_next_shared) |
-                                        ({CNT_W{irw_keep}} & irw_rd_shared);
-  wire [CNT_W-1:0] irw_op_hdrm_next = ({CNT_W{irw_fwd_charge}} & charge_hdrm_next) |
-                                      ({CNT_W{irw_fwd_ird}} & ird_next_hdrm) |
-                                      ({CNT_W{irw_fwd_irw}} & irw_next_hdrm) |
-                                      ({CNT_W{irw_keep}} & irw_rd_hdrm);
+  rp_admit_fwd #(
+      .NUM_PORTS      (NUM_PORTS),
+      .QUEUES_PER_PORT(QUEUES_PER_PORT),
+      .CLASS_GROUPS   (CLASS_GROUPS),
+      .NUM_CELLS      (NUM_CELLS),
+      .COPY_ENTRIES   (COPY_ENTRIES)
+  ) u_fwd_irw (
+      .match_charge (irw_hit_charge),
+      .match_ird    (irw_hit_ird),
+      .match_irw    (irw_hit_irw),
+      .charge_counts(charge_next),
+      .ird_counts   (ird_next),
+      .irw_counts   (irw_next),
+      .read_counts  (irw_read),
+      .counts       (irw_op_next)
+  );
 
   // ==========================================================================
   // Read stage: next update stage
@@ -440,21 +440,17 @@ module rp_admit_grp #(
 
   always @(posedge clk)
     if (ird_valid_reg) begin
-      ird_up_grp_reg    <= ird_grp_reg;
-      ird_op_min_reg    <= ird_op_min_next;
-      ird_op_shared_reg <= ird_op_shared_next;
-      ird_op_hdrm_reg   <= ird_op_hdrm_next;
-      ird_at_charge_reg <= ird_at_charge_next;
-      ird_rel_reg       <= ird_rel_next;
+      ird_up_grp_reg                                       <= ird_grp_reg;
+      {ird_op_min_reg, ird_op_shared_reg, ird_op_hdrm_reg} <= ird_op_next;
+      ird_at_charge_reg                                    <= ird_at_charge_next;
+      ird_rel_reg                                          <= ird_rel_next;
     end
 
   always @(posedge clk)
     if (irw_valid_reg) begin
       irw_up_grp_reg    <= irw_grp_reg;
       irw_up_cells_reg  <= irw_cells_reg;
-      irw_op_min_reg    <= irw_op_min_next;
-      irw_op_shared_reg <= irw_op_shared_next;
-      irw_op_hdrm_reg   <= irw_op_hdrm_next;
+      {irw_op_min_reg, irw_op_shared_reg, irw_op_hdrm_reg} <= irw_op_next;
       irw_at_charge_reg <= irw_at_charge_next;
     end
 
@@ -462,9 +458,7 @@ module rp_admit_grp #(
 
   always @(posedge clk)
     if (chg_load) begin
-      chg_op_min_reg    <= chg_op_min_next;
-      chg_op_shared_reg <= chg_op_shared_next;
-      chg_op_hdrm_reg   <= chg_op_hdrm_next;
+      {chg_op_min_reg, chg_op_shared_reg, chg_op_hdrm_reg} <= chg_op_next;
     end
 
   // ==========================================================================

@@ -6,6 +6,7 @@ rp_free_cache.v
 rp_bank_read.v
 rp_wbuf.v
 rp_admit_rel.v
+rp_admit_fwd.v
 rp_admit_grp.v
 rp_admit_queue.v
 rp_admit_copy.v

@@ -7,7 +7,7 @@
 # correspondence and PDR on it. Proved at the formal build's sizes.
 
 # Gold
-read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v rtl/rp_admit.v
+read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_fwd.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v rtl/rp_admit.v
 chparam -set NUM_PORTS 4 -set QUEUES_PER_PORT 2 -set CLASS_GROUPS 1 -set NUM_CELLS 32 -set COPY_ENTRIES 8 rp_admit
 hierarchy -top rp_admit
 proc
@@ -16,7 +16,7 @@ rename rp_admit gold
 design -stash gold
 
 # Mutant
-read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v build/equiv/M026/mutant/rtl/rp_admit.v
+read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_fwd.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v build/equiv/M026/mutant/rtl/rp_admit.v
 chparam -set NUM_PORTS 4 -set QUEUES_PER_PORT 2 -set CLASS_GROUPS 1 -set NUM_CELLS 32 -set COPY_ENTRIES 8 rp_admit
 hierarchy -top rp_admit
 proc

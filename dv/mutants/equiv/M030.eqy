@@ -5,12 +5,12 @@
 # the partition that holds the pick also holds the values it masks. Proved at
 # the formal build's sizes, like M022.
 [gold]
-read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v rtl/rp_admit.v
+read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_fwd.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v rtl/rp_admit.v
 chparam -set NUM_PORTS 4 -set QUEUES_PER_PORT 2 -set CLASS_GROUPS 1 -set NUM_CELLS 32 -set COPY_ENTRIES 8 rp_admit
 prep -top rp_admit
 
 [gate]
-read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v build/equiv/M030/mutant/rtl/rp_admit.v
+read_verilog -I rtl rtl/rp_admit_rel.v rtl/rp_admit_fwd.v rtl/rp_admit_grp.v rtl/rp_admit_queue.v rtl/rp_admit_copy.v rtl/rp_admit_xoff.v build/equiv/M030/mutant/rtl/rp_admit.v
 chparam -set NUM_PORTS 4 -set QUEUES_PER_PORT 2 -set CLASS_GROUPS 1 -set NUM_CELLS 32 -set COPY_ENTRIES 8 rp_admit
 prep -top rp_admit
 
