@@ -97,6 +97,9 @@ module rp_admit #(
   localparam PROF_W = `RP_PROF_W;
   localparam CMP_W = CNT_W + 3;
   localparam THR_W = CNT_W + 10;
+
+  // An alpha field a stands for 2^(a - 4), so the queue side of the threshold
+  // compare is scaled by 2^4 and the pool side shifted left by a.
   localparam QSHIFT = 4;
 
   localparam [LEN_W-1:0] MAX_LEN = `RP_MAX_LEN;
@@ -207,8 +210,7 @@ module rp_admit #(
   wire req_len_bad = (req_length_reg == {LEN_W{1'b0}}) | (req_length_reg > MAX_LEN);
   wire req_port_bad = ({1'b0, req_port_reg} >= NUM_PORTS[PORT_W:0]);
   wire req_queue_bad = ({1'b0, req_queue_reg} >= QUEUES_PER_PORT[`RP_QUEUE_IN_W:0]);
-  wire [NUM_PORTS-1:0] req_dest_clean = req_dest_reg;
-  wire req_malformed = req_len_bad | req_port_bad | req_queue_bad | ~|req_dest_clean;
+  wire req_malformed = req_len_bad | req_port_bad | req_queue_bad | ~|req_dest_reg;
 
   wire [PGI_W-1:0] req_grp = req_port_bad ? {PGI_W{1'b0}} : {req_port_reg, req_prio_reg};
   wire [NUM_PG-1:0] req_sel;
@@ -267,7 +269,7 @@ module rp_admit #(
       wire [THR_W-1:0] size_w = {{(THR_W - CNT_W) {1'b0}}, cfg_shared_size};
       wire [THR_W-1:0] ncells_w = {{(THR_W - NCELL_W) {1'b0}}, req_ncells};
 
-      assign req_cand[gp] = req_dest_clean[gp] & ~|(q_dropmode[BASE+:QUEUES_PER_PORT] & qsel);
+      assign req_cand[gp] = req_dest_reg[gp] & ~|(q_dropmode[BASE+:QUEUES_PER_PORT] & qsel);
       assign req_alpha[gp*ALPHA_W+:ALPHA_W] = alpha;
       assign req_thr[gp*THR_W+:THR_W] = (size_w << alpha) - (ncells_w << QSHIFT);
       assign req_mark[gp*CMP_W+:CMP_W] = {{(CMP_W - CNT_W) {1'b0}}, mark} - req_n_s;
@@ -324,7 +326,7 @@ module rp_admit #(
       pre_sel_hdrm_reg   <= req_sel;
       pre_queue_reg      <= req_qidx;
       pre_qsel_reg       <= req_qsel_reg;
-      pre_dest_reg       <= req_dest_clean;
+      pre_dest_reg       <= req_dest_reg;
       pre_cand_reg       <= req_cand;
       pre_lossless_reg   <= req_lossless;
       pre_q_lossless_reg <= req_q_lossless;
@@ -630,6 +632,7 @@ module rp_admit #(
   assign evt_malformed     = evt_malformed_reg;
   assign evt_lossless_drop = evt_lossless_drop_reg;
   assign evt_copy_drop     = evt_copy_drop_reg;
+  assign stat_shared_used  = cur_total;
 
   // ==========================================================================
   // Ingress group counters
@@ -660,7 +663,6 @@ module rp_admit #(
       .cur_min       (cur_min_used),
       .cur_shared    (cur_shared_used),
       .cur_hdrm      (cur_hdrm_used),
-      .cur_total     (cur_total),
       .commit_live   (commit_live),
       .commit_fire   (commit_fire),
       .charge_grp    (dec_grp_reg),
@@ -670,7 +672,7 @@ module rp_admit #(
       .charge_hdrm   (commit_hdrm),
       .shared_used   (shared_used),
       .hdrm_used     (hdrm_used),
-      .shared_total  (stat_shared_used)
+      .shared_total  (cur_total)
   );
 
   // ==========================================================================

@@ -47,8 +47,8 @@ module rp_admit_copy #(
   reg [COPY_CNT_W-1:0] copies_used_reg;
   reg [COPY_CNT_W-1:0] copies_free_reg;
   reg [           1:0] cprel_count_reg;
-  reg [COPY_CNT_W-1:0] reserve_reg;
-  reg [COPY_CNT_W-1:0] xoff_reg;
+  reg [COPY_CNT_W-1:0] reserve_level_reg;
+  reg [COPY_CNT_W-1:0] xoff_level_reg;
 
   // ==========================================================================
   // Copy levels
@@ -57,11 +57,11 @@ module rp_admit_copy #(
   // starts from flops. A request in flight may see either value anyway.
   always @(posedge clk)
     if (!rst_n) begin
-      reserve_reg <= {COPY_CNT_W{1'b0}};
-      xoff_reg    <= {COPY_CNT_W{1'b0}};
-    end else if ((reserve_reg != cfg_copy_reserve) | (xoff_reg != cfg_copy_xoff)) begin
-      reserve_reg <= cfg_copy_reserve;
-      xoff_reg    <= cfg_copy_xoff;
+      reserve_level_reg <= {COPY_CNT_W{1'b0}};
+      xoff_level_reg    <= {COPY_CNT_W{1'b0}};
+    end else if ((reserve_level_reg != cfg_copy_reserve) | (xoff_level_reg != cfg_copy_xoff)) begin
+      reserve_level_reg <= cfg_copy_reserve;
+      xoff_level_reg    <= cfg_copy_xoff;
     end
 
   // ==========================================================================
@@ -103,10 +103,10 @@ module rp_admit_copy #(
       // the reserve changes, so the lossy check is one compare.
       always @(posedge clk)
         if (!rst_n) reserve_need_reg <= COUNT;
-        else if (reserve_reg != cfg_copy_reserve)
+        else if (reserve_level_reg != cfg_copy_reserve)
           reserve_need_reg <= {2'b00, cfg_copy_reserve} + COUNT;
 
-      wire [COPY_CMP_W-1:0] xoff_need = {2'b00, xoff_reg} + COUNT;
+      wire [COPY_CMP_W-1:0] xoff_need = {2'b00, xoff_level_reg} + COUNT;
       if (gk == 0) begin : g_zero
         assign fit_lossless_by_count[gk] = 1'b1;
       end else begin : g_more

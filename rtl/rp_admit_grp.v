@@ -33,7 +33,6 @@ module rp_admit_grp #(
     output wire [               $clog2(NUM_CELLS):0] cur_min,
     output wire [               $clog2(NUM_CELLS):0] cur_shared,
     output wire [               $clog2(NUM_CELLS):0] cur_hdrm,
-    output wire [               $clog2(NUM_CELLS):0] cur_total,
 
     // commit stage charge
     input wire                                      commit_live,
@@ -75,7 +74,6 @@ module rp_admit_grp #(
   assign shared_used  = shared_used_reg;
   assign hdrm_used    = hdrm_used_reg;
   assign shared_total = shared_total_reg;
-  assign cur_total    = shared_total_reg;
 
   // ==========================================================================
   // Release capture

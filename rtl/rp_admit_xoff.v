@@ -66,7 +66,7 @@ module rp_admit_xoff #(
       assign buf_xoff_next[gp]  = lossless & (set | (buf_xoff_reg[gp] & ~clear));
       assign copy_xoff_next[gp] = lossless & (copy_set[gp] | (copy_xoff_reg[gp] & ~copy_xon));
 
-      // Each level has its own enable, so no wide compare gates them all
+      // Each level has its own enable, so no wide compare gates them all.
       always @(posedge clk)
         if (!rst_n) buf_xoff_reg[gp] <= 1'b0;
         else if (buf_xoff_next[gp] != buf_xoff_reg[gp]) buf_xoff_reg[gp] <= buf_xoff_next[gp];
