@@ -165,11 +165,20 @@ module rp_admit #(
     end
 
   // Profile lookup
+  // The profile vector is padded to a power of two, so that every group
+  // index selects a defined entry.
+  reg [(1<<PGI_W)*PROF_W-1:0] pg_prof_padded;
+
+  always @* begin
+    pg_prof_padded                                    = {((1 << PGI_W) * PROF_W) {1'b0}};
+    pg_prof_padded[NUM_PORTS*`RP_NUM_PRIO*PROF_W-1:0] = cfg_pg_prof;
+  end
+
   // The profile index is registered a stage ahead of the limits it selects,
   // because the group mux and the limit arithmetic do not fit one cycle.
   wire enq_port_bad = ({1'b0, enq_port_reg} >= NUM_PORTS[PORT_W:0]);
   wire [PGI_W-1:0] enq_grp = enq_port_bad ? {PGI_W{1'b0}} : {enq_port_reg, enq_prio_reg};
-  wire [PROF_W-1:0] enq_prof = cfg_pg_prof[enq_grp*PROF_W+:PROF_W];
+  wire [PROF_W-1:0] enq_prof = pg_prof_padded[enq_grp*PROF_W+:PROF_W];
 
   // Queue select
   // Each destination port gets its own copy of the one-hot queue select, which

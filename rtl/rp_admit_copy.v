@@ -117,10 +117,26 @@ module rp_admit_copy #(
     end
   endgenerate
 
-  wire copy_fit_lossless = fit_lossless_by_count[commit_copies];
-  wire copy_fit_lossy = fit_lossy_by_count[commit_copies];
+  // The count picks its entry by an AND-OR select, so a count past the port
+  // count, which cannot occur, still gives a defined result.
+  reg copy_fit_lossless;
+  reg copy_fit_lossy;
+  reg copy_below_xoff;
+
+  always @* begin
+    copy_fit_lossless = 1'b0;
+    copy_fit_lossy    = 1'b0;
+    copy_below_xoff   = 1'b0;
+    for (i = 0; i <= NUM_PORTS; i = i + 1) begin
+      copy_fit_lossless = copy_fit_lossless |
+          (fit_lossless_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+      copy_fit_lossy = copy_fit_lossy | (fit_lossy_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+      copy_below_xoff = copy_below_xoff |
+          (below_xoff_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+    end
+  end
+
   wire copy_ok = commit_lossless ? copy_fit_lossless : copy_fit_lossy;
-  wire copy_below_xoff = below_xoff_by_count[commit_copies];
 
   assign copy_fail     = commit_live & commit_multi & ~copy_ok;
   assign copy_xoff_set = commit_live & commit_multi & commit_lossless & copy_below_xoff;
