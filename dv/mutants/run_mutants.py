@@ -111,43 +111,58 @@ def main():
     if not rows:
         report(False, f"no mutant rows for units '{args.units}' in {args.table}")
 
-    # Baselines: every test must pass on the unchanged tree, and its run
-    # time sets the wall-clock limit of its mutants.
-    limits = {}
-    os.makedirs(os.path.join(args.work, "baseline"), exist_ok=True)
-    for name in sorted({row["test"] for row in rows}):
-        if name not in tests:
-            continue
-        log_path = os.path.join(args.work, "baseline", name + ".log")
-        code, seconds, output = run_tests.run_command(
-            run_tests.command_for(tests[name], args.sim), ".", log_path, args.timeout)
-        if run_tests.judge(code, output, args.timeout) is None:
-            limits[name] = min(args.timeout, max(300.0, 20.0 * seconds))
+    def judge_row(row, label, outcome, detail):
+        status = row["status"]
+        excused = status.startswith("waived") or status.startswith("equivalent")
+        if outcome == "killed":
+            report(True, f"{label} killed by {row['test']}")
+        elif outcome == "survived" and excused:
+            report(True, f"{label} survived, {status}")
+        else:
+            report(False, f"{label} {outcome} under {row['test']} ({detail})")
 
-    runnable = []
+    waiting = {}
     for row in rows:
         label = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
         if row["test"] not in tests:
             report(False, f"{label}: test {row['test']} is not in {args.tests}")
-        elif row["test"] not in limits:
-            report(False, f"{label}: test {row['test']} fails without the mutant")
         else:
-            runnable.append((row, label))
+            waiting.setdefault(row["test"], []).append((row, label))
 
+    # Baselines: every test must pass on the unchanged tree, and its run
+    # time sets the wall-clock limit of its mutants. The baselines share
+    # the pool with the mutants, and each test's mutants start as soon as
+    # its own baseline has passed.
+    os.makedirs(os.path.join(args.work, "baseline"), exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_row, row, tests[row["test"]], args, limits[row["test"]]):
-                   (row, label) for row, label in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            row, label = futures[future]
-            outcome, detail = future.result()
-            status = row["status"]
-            excused = status.startswith("waived") or status.startswith("equivalent")
-            if outcome == "killed":
-                report(True, f"{label} killed by {row['test']}")
-            elif outcome == "survived" and excused:
-                report(True, f"{label} survived, {status}")
-            else:
-                report(False, f"{label} {outcome} under {row['test']} ({detail})")
+        baselines = {}
+        for name in sorted(waiting, key=lambda name: -len(waiting[name])):
+            log_path = os.path.join(args.work, "baseline", name + ".log")
+            baselines[pool.submit(run_tests.run_command,
+                                  run_tests.command_for(tests[name], args.sim), ".", log_path,
+                                  args.timeout)] = name
+        mutants = {}
+        pending = set(baselines)
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in mutants:
+                    row, label = mutants[future]
+                    outcome, detail = future.result()
+                    judge_row(row, label, outcome, detail)
+                    continue
+                name = baselines[future]
+                code, seconds, output = future.result()
+                if run_tests.judge(code, output, args.timeout) is not None:
+                    for row, label in waiting[name]:
+                        report(False, f"{label}: test {name} fails without the mutant")
+                    continue
+                limit = min(args.timeout, max(300.0, 20.0 * seconds))
+                for row, label in waiting[name]:
+                    mutant = pool.submit(run_row, row, tests[name], args, limit)
+                    mutants[mutant] = (row, label)
+                    pending.add(mutant)
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
