@@ -102,9 +102,18 @@ def command_for(test, template, random_init=None):
 # ============================================================================
 # The C++ is built at -O1, and at -O0 for code that runs once, because the
 # default -Os took several times longer to build the top-level testbench.
+# A fast file over 4 MB holds the testbench's main process as one function,
+# which took gcc 14 minutes of CPU at -O1 and under one at -O0. Such a file is
+# built at -O0 and without the precompiled header, which was made at -O1 and
+# would be refused. Output groups are off, because a group file would hide
+# the large file inside a small one that includes it.
+LARGE_FILE = "$(shell find $< -size +4M)"
 VERILATOR_BUILD = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-                   "--timescale 1ns/1ps "
-                   "-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'")
+                   "--timescale 1ns/1ps --output-groups 0 "
+                   "-MAKEFLAGS 'OPT_SLOW=-O0 OPT_GLOBAL=-O1' "
+                   f"-MAKEFLAGS \"'OPT_FAST=$(if {LARGE_FILE},-O0,-O1)'\" "
+                   f"-MAKEFLAGS \"'VK_PCH_I_FAST=$(if {LARGE_FILE},,"
+                   "-include $(VM_PREFIX)__pch.h.fast)'\"")
 
 
 def split_options(test):
