@@ -18,7 +18,6 @@ VERILATOR      ?= verilator
 VERILATOR_FLAGS ?=
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
-SIM_CACHE      := $(BUILD_DIR)/tests/images
 COVERAGE_FLAGS  = --coverage-line --coverage-user dv/coverage.vlt
 COVER_POINTS   ?= dv/cover_points.txt
 SLANG          ?= slang
@@ -94,16 +93,10 @@ format:
 # ============================================================================
 # Tests
 # ============================================================================
-# The simulator's compiled images last for one run only.
 test:
-	@rm -rf $(SIM_CACHE)
-	@mkdir -p $(BUILD_DIR)/tests $(SIM_CACHE)
-	@status=0; \
-	$(PYTHON) dv/run_tests.py --sim '$(SIM_TEST_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
-	  --tests dv/tests.txt --known dv/known_issues.txt --logs $(BUILD_DIR)/tests \
-	  --jobs $(JOBS) || status=1; \
-	rm -rf $(SIM_CACHE); \
-	exit $$status
+	@mkdir -p $(BUILD_DIR)/tests
+	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --tests dv/tests.txt --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
 
 # Every test of the list under Verilator, for coverage (VERILATOR_FLAGS)
 test-verilator:
