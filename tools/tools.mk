@@ -7,10 +7,6 @@
 # ============================================================================
 # Templates filled in per test by the test and mutant runners
 SIM_RUN       = poppy sim --stop-after-errors 20 -f {filelist} --top {top} --seed {seed}
-# make test keeps its compiled images in SIM_CACHE, one per file list, top and
-# parameters, so a test list compiles each once and later tests reuse it
-SIM_TEST_RUN  = poppy sim --cache $(SIM_CACHE) --stop-after-errors 20 -f {filelist} --top {top} \
-                --seed {seed}
 SIM_BUILD     = poppy sim --lint-only -f {filelist} --top {top}
 # Random start state of one module, for a test option random-init=MODULE
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
