@@ -1233,6 +1233,7 @@ module tb;
   `include "tb_pfc_tests.svh"
   `include "tb_mcast_tests.svh"
   `include "tb_power_tests.svh"
+  `include "tb_gap_tests.svh"
   // These tests read nets inside the block, which a netlist does not keep
 `ifndef RP_TB_GATES
   `include "tb_plan_tests.svh"
@@ -1288,6 +1289,7 @@ module tb;
         pfc_tests(test_name, found);
         if (!found) mcast_tests(test_name, found);
         if (!found) power_tests(test_name, found);
+        if (!found) gap_tests(test_name, found);
 `ifndef RP_TB_GATES
         if (!found) plan_tests(test_name, found);
         if (!found) cov_tests(test_name, found);
