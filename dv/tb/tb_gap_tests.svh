@@ -133,15 +133,10 @@ task automatic decode_check(reg_entry_t entry, int index, bus_op_t op, logic [31
   end
   if (!op.write) begin
     if (rdata !== decode_value[index]) begin
+      string label = reg_label(entry);
       mismatches++;
       tb_error($sformatf(
-               "read of %s at %h gave %h, expected %h",
-               reg_label(
-                   entry
-               ),
-               op.addr,
-               rdata,
-               decode_value[index]
+               "read of %s as %h gave %h, expected %h", label, op.addr, rdata, decode_value[index]
                ));
     end
     return;
@@ -196,8 +191,8 @@ task automatic test_apb_decode(int transfers);
     int      gap = $urandom % 8;
     bit      mapped = ($urandom % 16) != 0;
 
-    // Gaps of 0 run back to back. A repeat of the last register follows a
-    // write with a read of the same word.
+    // Gaps of 0 run back to back. A fifth of the transfers repeat the last
+    // register, so reads often follow writes of the same word at once.
     if (gap > 5) gap = 0;
     if (n != 0 && gap != 0) bus_idle(gap, 1);
     target = ($urandom % 5 == 0) ? previous : $urandom % reg_map.size();
