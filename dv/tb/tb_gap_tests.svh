@@ -412,9 +412,33 @@ endtask
 // Storm timing at small watchdog settings
 // ============================================================================
 // Detection times of a few ticks are short against two scan periods, so the
-// storm window of the interface is widest here and its lower end matters.
+// storm window of the interface is wide here and its lower end is loose. Each
+// storm is also held to the visit rules of the interface. The scan visits
+// every queue once per P cycles from the cycle the pause rises, so the stamp
+// is taken at a visit from t to t + P, one cycle of slack included for the
+// switch to the fast scan. The storm comes at a later visit of the queue,
+// k scan periods on, where k is the fewest periods that span (D - 1) * T + 1
+// cycles at the earliest and D * T at the latest, and shows two cycles after
+// that visit.
+function automatic void check_storm_visits(string what, longint latency, int detect, int timebase);
+  longint period = NUM_QUEUES;
+  longint fewest = (longint'(detect - 1) * timebase + 1 + period - 1) / period;
+  longint most = (longint'(detect) * timebase + period - 1) / period;
+  longint lo = fewest * period + 2;
+  longint hi = period + most * period + 2;
+  $display("%s: storm %0d cycles after the pause, visit bounds %0d to %0d", what, latency, lo, hi);
+  if (latency < lo || latency > hi)
+    tb_error($sformatf(
+             "%s: storm %0d cycles after the pause, outside the visit bounds %0d to %0d",
+             what,
+             latency,
+             lo,
+             hi
+             ));
+endfunction
+
 task automatic test_storm_small();
-  int configs[5][3] = '{'{30, 20, 1}, '{12, 10, 2}, '{5, 5, 4}, '{2, 2, 1}, '{1, 1, 3}};
+  int          configs[5][3] = '{'{30, 20, 1}, '{12, 10, 2}, '{5, 5, 4}, '{2, 2, 1}, '{1, 1, 3}};
   logic [31:0] value;
 
   watchdog_limit = cycle + 3000000;
@@ -425,10 +449,13 @@ task automatic test_storm_small();
     int restore = configs[c][1];
     int timebase = configs[c][2];
     set_watchdog(detect, restore, timebase);
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 3; k++) begin
       int port = (5 * c + 3 * k + 1) % NUM_PORTS;
-      int queue = queue_of_prio((k == 0) ? LOSSLESS_PRIO_A : LOSSLESS_PRIO_B, 0);
+      int prio = (k == 1) ? LOSSLESS_PRIO_B : LOSSLESS_PRIO_A;
+      int queue = queue_of_prio(prio, k / 2);
+      int gq = port * QUEUES_PER_PORT + queue;
       int phase = $urandom % (16 * NUM_QUEUES);
+      int storms = storm_events[gq];
       string what = $sformatf(
           "storm_small T=%0d D=%0d R=%0d port %0d queue %0d phase %0d",
           timebase,
@@ -439,7 +466,9 @@ task automatic test_storm_small();
           phase
       );
       storm_trial(what, port, queue, phase, detect, restore, timebase);
-      expect_storm_counts(port * QUEUES_PER_PORT + queue);
+      if (storm_events[gq] != storms)
+        check_storm_visits(what, storm_cycle[gq] - pause_rise[port*8+prio], detect, timebase);
+      expect_storm_counts(gq);
     end
   end
   u_apb.read(REG_LOSSLESS_DROPS, value);
