@@ -956,8 +956,15 @@ package rp_tm_model_pkg;
     // Queue entries at the last grant, one copy per destination in port order.
     // The copy unit appends one entry per cycle and a packet waits behind the
     // copies of the one before, so a copy takes the latest cycle by which it
-    // can have been appended as its grant time.
+    // can have been appended as its grant time. A new copy and a copy read
+    // take turns for a bank once the other bank has no free entry, so while
+    // half the pool or more may be in use each copy is given two cycles.
     function void store_packet(rp_packet pkt);
+      int free_lo;
+      int free_hi;
+      int copy_cycles;
+      free_copies(pkt.t_last_grant, free_lo, free_hi);
+      copy_cycles = (2 * free_lo <= num_copies) ? 2 : 1;
       if (append_end < pkt.t_last_grant) append_end = pkt.t_last_grant;
       if (pkt.copies_open + pkt.copies_maybe == 0) begin
         append_end++;
@@ -983,8 +990,9 @@ package rp_tm_model_pkg;
         copy.cells         = pkt.cells;
         copy.t_enq         = pkt.t_enq;
         copy.t_first_grant = pkt.t_first_grant;
-        copy.t_last_grant  = ++append_end;
-        copy.maybe         = !pkt.dest_must[d];
+        append_end += copy_cycles;
+        copy.t_last_grant = append_end;
+        copy.maybe        = !pkt.dest_must[d];
         pkt.copies.push_back(copy);
         queues[copy.gq].push_back(copy);
         n_copies++;
