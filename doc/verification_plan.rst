@@ -247,9 +247,21 @@ expected values come from the model or from the documents named.
    top_flush_copies_busy      A      200 single-cell multicast packets wait on three ports. One port storms
                                      and the other two MACs start at the storm, so walker and rp_deq copy
                                      reads and frees meet. The stormed queue counts one drop per flushed copy
-   top_credit_overflow        A      One extra credit on a full port sets only its CREDIT_OVERFLOW bit, and
+   top_credit_overflow        A, B   One extra credit on a full port sets only its CREDIT_OVERFLOW bit, and
                                      clearing writes swept across the last of a train of overflows leave the
                                      flag set exactly when an overflow came in or after the access cycle
+   top_apb_decode_1, _2       A, B   4,000 random transfers, back to back or after 1 to 5 idle cycles in which
+                                     PADDR, PWRITE, PWDATA, PSTRB and PPROT change every cycle, mostly to
+                                     mapped addresses. Every read and PSLVERR matches the register map and its
+                                     writes, and a quiet read of the whole map follows
+   top_credit_meet            A, B   One extra credit pulse placed 12 cycles before to 3 cycles after the
+                                     access cycle of a read, of a clearing write and of a write that clears
+                                     every other flag. At each offset the write must keep the flag exactly
+                                     when the read did not see it, a pulse at or after the access cycle must
+                                     survive, and W1C byte strobes clear only their own flags
+   top_storm_small            A, B   Storms at detection times of 1 to 30 ticks and tick lengths of 1 to 4
+                                     cycles, where two scan periods are long against the detection time, each
+                                     within the window of section 8.6 of the interface
    =========================  =====  ===========================================================================
 
 4 Results
@@ -278,6 +290,15 @@ runner (``vl_`` runs).
                                   cycles, and cp_two_releases_meet_request was hit 12 times.
                                   4,893 of 7,073 decisions lay between the model's bounds
    Plan tests under Verilator     13 of 13 plan test lines pass                               ``vl_`` runs of plan tests
+   Register decode under noise    4,000 transfers per run, about 1,500 back to back and       top_apb_decode_1, _2,
+                                  2,500 after changed addresses, 0 mismatches, then 1,205     top_b_apb_decode
+                                  (A) and 583 (B) registers exact on a quiet pass
+   Credit overflow meets          At every offset from 12 cycles before to 3 after the        top_credit_meet,
+                                  access cycle, the clearing write kept the flag exactly      top_b_credit_meet,
+                                  when the read missed it (pulses from one cycle before the   top_b_credit_overflow
+                                  access on). Build B train sweep as in build A
+   Storms at small settings       15 storms per build, each inside the interface window and   top_storm_small,
+                                  the scan-visit bounds, one exactly at the lower bound       top_b_storm_small
    =============================  ==========================================================  ===============================
 
 5 Limits
