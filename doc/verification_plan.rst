@@ -261,7 +261,10 @@ expected values come from the model or from the documents named.
                                      survive, and W1C byte strobes clear only their own flags
    top_storm_small            A, B   Storms at detection times of 1 to 30 ticks and tick lengths of 1 to 4
                                      cycles, where two scan periods are long against the detection time, each
-                                     within the window of section 8.6 of the interface
+                                     within the window of section 8.6 of the interface and within the bounds
+                                     that its visit rules give: the stamp at a visit in the first scan
+                                     period of the pause, the storm whole scan periods later and two cycles
+                                     after its visit
    =========================  =====  ===========================================================================
 
 4 Results
