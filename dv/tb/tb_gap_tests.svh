@@ -16,8 +16,6 @@ int bus_transfers;
 int bus_after_noise;
 int bus_back_to_back;
 int bus_noise_mapped;
-logic [15:0] bus_last_addr;
-bit bus_last_valid;
 
 typedef struct {
   bit          write;
@@ -64,7 +62,6 @@ task automatic bus_idle(int cycles, bit noise);
       u_apb.pprot  = 3'($urandom);
     end
     bus_cycle(ready, data, err);
-    bus_last_valid = 0;
   end
 endtask
 
@@ -74,7 +71,7 @@ task automatic bus_transfer(bus_op_t op, output logic [31:0] rdata, output bit e
   logic ready, error_bit;
   logic [31:0] data;
   if (u_apb.psel) bus_back_to_back++;
-  else if (!bus_last_valid || u_apb.paddr != op.addr) bus_after_noise++;
+  else bus_after_noise++;
   u_apb.psel    = 1'b1;
   u_apb.penable = 1'b0;
   u_apb.pwrite  = op.write;
@@ -93,9 +90,7 @@ task automatic bus_transfer(bus_op_t op, output logic [31:0] rdata, output bit e
     tb_error($sformatf("access to %h had no PREADY in its second access cycle", op.addr));
     for (int i = 0; i < 16 && !ready; i++) bus_cycle(ready, rdata, error_bit);
   end
-  u_apb.penable  = 1'b0;
-  bus_last_addr  = op.addr;
-  bus_last_valid = 1;
+  u_apb.penable = 1'b0;
   bus_transfers++;
 endtask
 
