@@ -60,7 +60,6 @@ RESET_HOOK              = $(abspath $(PNR_DIR)time_reset.tcl)
 
 export PRE_RESIZE_TCL   = $(RESET_HOOK)
 export PRE_DETAIL_PLACE_TCL = $(RESET_HOOK)
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(RESET_HOOK)
 export PRE_CTS_TCL      = $(RESET_HOOK)
 
 # ============================================================================
