@@ -13,7 +13,6 @@ export PLATFORM         = asap7
 export DESIGN_NAME      = $(PNR_TOP)
 export DESIGN_NICKNAME  = $(PNR_RUN)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export VERILOG_FILES    = $(PNR_NETLIST)
 export SDC_FILE         = $(PNR_DIR)rp_pnr.sdc
 
 # ============================================================================
