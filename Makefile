@@ -220,10 +220,12 @@ equiv:
 	for run in $(PNR_RUNS); do \
 	  $(call run_setup,$$run); \
 	  case " $(EQUIV_ANY_X) " in *" $$run "*) x=any ;; *) x=free ;; esac; \
+	  start=$$(date +%s); \
 	  $(call check,equiv $$run,$(BUILD_DIR)/equiv/$$run.log,\
 	    $(call equiv_command,$$top,$$list,$(PNR_WORK)/results/asap7/$$run/base/6_final.v,\
 	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/equiv/$$run,$(SLOW_LIBS),$$x)); \
 	  tail -1 $(BUILD_DIR)/equiv/$$run.log; \
+	  echo "      $$run took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
 
