@@ -47,8 +47,8 @@ module rp_admit_copy #(
   reg [COPY_CNT_W-1:0] copies_used_reg;
   reg [COPY_CNT_W-1:0] copies_free_reg;
   reg [           1:0] cprel_count_reg;
-  reg [COPY_CNT_W-1:0] reserve_reg;
-  reg [COPY_CNT_W-1:0] xoff_reg;
+  reg [COPY_CNT_W-1:0] reserve_level_reg;
+  reg [COPY_CNT_W-1:0] xoff_level_reg;
 
   // ==========================================================================
   // Copy levels
@@ -57,11 +57,11 @@ module rp_admit_copy #(
   // starts from flops. A request in flight may see either value anyway.
   always @(posedge clk)
     if (!rst_n) begin
-      reserve_reg <= {COPY_CNT_W{1'b0}};
-      xoff_reg    <= {COPY_CNT_W{1'b0}};
-    end else if ((reserve_reg != cfg_copy_reserve) | (xoff_reg != cfg_copy_xoff)) begin
-      reserve_reg <= cfg_copy_reserve;
-      xoff_reg    <= cfg_copy_xoff;
+      reserve_level_reg <= {COPY_CNT_W{1'b0}};
+      xoff_level_reg    <= {COPY_CNT_W{1'b0}};
+    end else if ((reserve_level_reg != cfg_copy_reserve) | (xoff_level_reg != cfg_copy_xoff)) begin
+      reserve_level_reg <= cfg_copy_reserve;
+      xoff_level_reg    <= cfg_copy_xoff;
     end
 
   // ==========================================================================
@@ -103,10 +103,10 @@ module rp_admit_copy #(
       // the reserve changes, so the lossy check is one compare.
       always @(posedge clk)
         if (!rst_n) reserve_need_reg <= COUNT;
-        else if (reserve_reg != cfg_copy_reserve)
+        else if (reserve_level_reg != cfg_copy_reserve)
           reserve_need_reg <= {2'b00, cfg_copy_reserve} + COUNT;
 
-      wire [COPY_CMP_W-1:0] xoff_need = {2'b00, xoff_reg} + COUNT;
+      wire [COPY_CMP_W-1:0] xoff_need = {2'b00, xoff_level_reg} + COUNT;
       if (gk == 0) begin : g_zero
         assign fit_lossless_by_count[gk] = 1'b1;
       end else begin : g_more
@@ -117,10 +117,26 @@ module rp_admit_copy #(
     end
   endgenerate
 
-  wire copy_fit_lossless = fit_lossless_by_count[commit_copies];
-  wire copy_fit_lossy = fit_lossy_by_count[commit_copies];
+  // The count picks its entry by an AND-OR select, so a count past the port
+  // count, which cannot occur, still gives a defined result.
+  reg copy_fit_lossless;
+  reg copy_fit_lossy;
+  reg copy_below_xoff;
+
+  always @* begin
+    copy_fit_lossless = 1'b0;
+    copy_fit_lossy    = 1'b0;
+    copy_below_xoff   = 1'b0;
+    for (i = 0; i <= NUM_PORTS; i = i + 1) begin
+      copy_fit_lossless = copy_fit_lossless |
+          (fit_lossless_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+      copy_fit_lossy = copy_fit_lossy | (fit_lossy_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+      copy_below_xoff = copy_below_xoff |
+          (below_xoff_by_count[i] & (commit_copies == i[NCOPY_W-1:0]));
+    end
+  end
+
   wire copy_ok = commit_lossless ? copy_fit_lossless : copy_fit_lossy;
-  wire copy_below_xoff = below_xoff_by_count[commit_copies];
 
   assign copy_fail     = commit_live & commit_multi & ~copy_ok;
   assign copy_xoff_set = commit_live & commit_multi & commit_lossless & copy_below_xoff;

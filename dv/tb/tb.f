@@ -3,6 +3,7 @@
 -F rtl/rp_tm.f
 -F dv/models/models.f
 dv/checkers/rp_cover_pkg.sv
+dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_admit_chk.sv
 dv/checkers/rp_admit_grp_chk.sv
 dv/checkers/rp_admit_queue_chk.sv
@@ -16,7 +17,9 @@ dv/checkers/rp_sched_chk.sv
 dv/checkers/rp_sched_cal_chk.sv
 dv/checkers/rp_pfcwd_chk.sv
 dv/checkers/rp_csr_chk.sv
+dv/checkers/rp_csr_count_chk.sv
 dv/checkers/rp_tm_chk.sv
+dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_tm_prop_chk.sv
 dv/checkers/rp_admit_cover.sv
 dv/checkers/rp_bufmgr_cover.sv
