@@ -3,9 +3,7 @@
 # equiv.sh : eqcheck of a routed netlist against its RTL
 # ============================================================================
 # equiv.sh TOP FILELIST NETLIST STAGES WORKDIR LIBERTY...
-# STAGES is the folder that synthesis wrote with SYNTH_STAGES=1. EQUIV_X=any
-# lets an x of the reference take any value in the netlist, and EQUIV_X=free
-# (the default) makes the netlist agree whatever the x holds. The script
+# STAGES is the folder that synthesis wrote with SYNTH_STAGES=1. The script
 # exits with eqcheck's own code, so only 0 is a pass.
 
 set -e
@@ -15,15 +13,6 @@ netlist=$3
 stages=$4
 work=$5
 shift 5
-
-case ${EQUIV_X:-free} in
-  free) golden_x=free ;;
-  any) golden_x=dont_care ;;
-  *)
-    echo "EQUIV_X must be free or any, not $EQUIV_X"
-    exit 5
-    ;;
-esac
 
 for input in "$netlist" "$stages/ladder.txt"; do
   if [ ! -f "$input" ]; then
@@ -50,12 +39,13 @@ gatesyn ref --top "$top" \
   > "$work/ref.log" 2>&1
 
 # Start values, latches and case pragmas would change what the reference
-# means, so they stop the check. An x or undriven net follows EQUIV_X.
+# means, so they stop the check. An x or undriven net stays free under
+# golden_x: free, where the netlist must agree whatever value it holds.
 if grep -Eq '^(init|latch|full_case|parallel_case|stop) ' "$work/in/findings.txt"; then
   echo "reference findings need review: $work/in/findings.txt"
   exit 4
 fi
-echo "reference x and undriven findings: $(grep -Ec '^(x|z|undriven) ' "$work/in/findings.txt"), golden_x: $golden_x"
+echo "reference x and undriven findings: $(grep -Ec '^(x|z|undriven) ' "$work/in/findings.txt")"
 
 # ============================================================================
 # Job
@@ -73,7 +63,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libraries]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}

@@ -50,9 +50,8 @@ pnr_command   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # $(call pnr_synth_command,TOP,FILELIST,SDC,OUTDIR,LIBERTY FILES)
 pnr_synth_command = SYNTH_STAGES=1 $(call synth_command,$(1),$(2),$(3),$(4),$(5))
 
-# X is free or any, as EQUIV_X of equiv.sh.
-# $(call equiv_command,TOP,FILELIST,NETLIST,STAGES,WORKDIR,LIBERTY FILES,X)
-equiv_command = EQUIV_X=$(7) tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# $(call equiv_command,TOP,FILELIST,NETLIST,STAGES,WORKDIR,LIBERTY FILES)
+equiv_command = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # ============================================================================
 # Gate-level simulation
