@@ -43,11 +43,6 @@ PNR_RUNS       ?= build_formal rp_mcast rp_bufmgr rp_pfcwd rp_deq rp_sched
 PNR_CORES      ?= 4
 PNR_WORK        = $(abspath $(BUILD_DIR)/pnr)
 
-# Runs whose RTL reads past the end of an array of no power-of-two size. The
-# equivalence check lets the netlist take any value where simulation gives x,
-# as synthesis does. Every other run must agree whatever an x holds.
-EQUIV_ANY_X    ?= build_formal rp_sched
-
 # Gate-level simulation of build A
 GLS_NETLIST     = $(BUILD_DIR)/synth/build_a/rp_tm.v
 GLS_CELLS       = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
@@ -219,11 +214,10 @@ equiv:
 	@status=0; \
 	for run in $(PNR_RUNS); do \
 	  $(call run_setup,$$run); \
-	  case " $(EQUIV_ANY_X) " in *" $$run "*) x=any ;; *) x=free ;; esac; \
 	  start=$$(date +%s); \
 	  $(call check,equiv $$run,$(BUILD_DIR)/equiv/$$run.log,\
 	    $(call equiv_command,$$top,$$list,$(PNR_WORK)/results/asap7/$$run/base/6_final.v,\
-	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/equiv/$$run,$(SLOW_LIBS),$$x)); \
+	    $(BUILD_DIR)/synth/$$run/stages,$(BUILD_DIR)/equiv/$$run,$(SLOW_LIBS))); \
 	  tail -1 $(BUILD_DIR)/equiv/$$run.log; \
 	  echo "      $$run took $$(( $$(date +%s) - start )) s"; \
 	done; \
