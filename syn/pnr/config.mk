@@ -13,7 +13,6 @@ export PLATFORM         = asap7
 export DESIGN_NAME      = $(PNR_TOP)
 export DESIGN_NICKNAME  = $(PNR_RUN)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export VERILOG_FILES    = $(PNR_NETLIST)
 export SDC_FILE         = $(PNR_DIR)rp_pnr.sdc
 
 # ============================================================================
@@ -60,7 +59,6 @@ RESET_HOOK              = $(abspath $(PNR_DIR)time_reset.tcl)
 
 export PRE_RESIZE_TCL   = $(RESET_HOOK)
 export PRE_DETAIL_PLACE_TCL = $(RESET_HOOK)
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(RESET_HOOK)
 export PRE_CTS_TCL      = $(RESET_HOOK)
 
 # ============================================================================
