@@ -29,6 +29,11 @@ module rp_admit_cover #(
     input logic                                              irw_valid,
     input logic [                     $clog2(NUM_PORTS)-1:0] irw_port,
     input logic [                              `RP_PG_W-1:0] irw_pg,
+    input logic                                              advance,
+    input logic                                              pre_valid,
+    input logic [        $clog2(NUM_PORTS*`RP_NUM_PRIO)-1:0] pre_grp,
+    input logic                                              commit_live,
+    input logic [        $clog2(NUM_PORTS*`RP_NUM_PRIO)-1:0] charge_grp,
     input logic [             NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
     input logic [                       $clog2(NUM_CELLS):0] cfg_shared_size,
     input logic [`RP_NUM_PROFILES*($clog2(NUM_CELLS)+1)-1:0] cfg_prof_min,
@@ -162,6 +167,26 @@ module rp_admit_cover #(
        (request_seen[2] && group_d == request_group[2])))
     rp_cover_pkg::hit("cp_two_releases_meet_request");
 
+  // A dequeue release read while its own group is charged takes the charged
+  // counts, and the next commit of another group does not absorb it.
+  logic               release_seen;
+  logic [GROUP_W-1:0] release_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_seen <= 1'b0;
+    end else begin
+      release_seen  <= ird_valid;
+      release_group <= group_d;
+    end
+  end
+
+  cp_release_behind_charge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      release_seen && commit_live && charge_grp == release_group &&
+      advance && pre_valid && pre_grp != release_group)
+    rp_cover_pkg::hit("cp_release_behind_charge");
+
   // ==========================================================================
   // Review cases
   // ==========================================================================
@@ -206,6 +231,11 @@ bind rp_admit rp_admit_cover #(
     .irw_valid        (irw_valid),
     .irw_port         (irw_port),
     .irw_pg           (irw_pg),
+    .advance          (advance),
+    .pre_valid        (pre_valid_reg),
+    .pre_grp          (pre_grp_reg),
+    .commit_live      (commit_live),
+    .charge_grp       (dec_grp_reg),
     .q_dropmode       (q_dropmode),
     .cfg_shared_size  (cfg_shared_size),
     .cfg_prof_min     (cfg_prof_min),

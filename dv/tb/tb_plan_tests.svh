@@ -983,6 +983,47 @@ task automatic test_flush_copies_busy();
 endtask
 
 // ============================================================================
+// Release behind a charge of its own group
+// ============================================================================
+// Two ingress groups alternate back to back, so the commit stage swaps groups
+// in most cycles. The random gap after each pair shifts the releases against
+// the commits. With a fixed gap the two stay in one phase, and no release
+// lands behind its own group's charge while the other group commits next.
+task automatic test_admit_release_behind();
+  string  name = "admit_release_behind";
+  longint start;
+  longint admitted_before = model.n_admitted;
+  longint packets_before = model.n_deq_pkts;
+  longint drops_before = model.n_drops;
+  longint behind;
+
+  watchdog_limit = cycle + 400000;
+  set_mac_unlimited();
+
+  start = cycle;
+  while (cycle - start < 8000) begin
+    if (raw_q.size() < 2) begin
+      push_raw(64, 3, 0, 32'd1 << 5, 0);
+      push_raw(64, 6, 1, 32'd1 << 8, 1);
+      wait_cycles($urandom % 4);
+    end
+    @(posedge clk);
+  end
+  wait_drained(200000);
+  expect_idle_buffer(name);
+
+  behind = rp_cover_pkg::hits.exists("cp_release_behind_charge") ?
+      rp_cover_pkg::hits["cp_release_behind_charge"] : 0;
+  $display("%s: %0d admitted, %0d dropped, %0d left, %0d releases behind their own charge", name,
+           model.n_admitted - admitted_before, model.n_drops - drops_before,
+           model.n_deq_pkts - packets_before, behind);
+  if (model.n_admitted - admitted_before < 1000) tb_error("too few packets admitted");
+  if (model.n_deq_pkts - packets_before != model.n_admitted - admitted_before)
+    tb_error("not every admitted packet left on m_deq");
+  if (behind == 0) tb_error("no release followed a charge of its own group");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic plan_tests(input string name, output bit found);
@@ -998,6 +1039,7 @@ task automatic plan_tests(input string name, output bit found);
     "apply_paused":        test_apply_paused();
     "storm_in_grant":      test_storm_in_grant();
     "flush_copies_busy":   test_flush_copies_busy();
+    "release_behind":      test_admit_release_behind();
     default:               found = 0;
   endcase
 endtask
