@@ -60,6 +60,8 @@ queue of every port (``NC_QUEUE``) is the network-control queue.
 3.1 Clock and reset
 -------------------
 
+The block has one clock and one reset, listed below.
+
 .. table:: Clock and reset
 
    ======  =====  ===  =================================================
@@ -104,7 +106,7 @@ is otherwise well formed.
 ceil(L / 256) beats, one per cell, each carrying the pointer at which the
 ingress writer stores that cell. A dropped packet gets exactly one beat with
 ``m_grant_drop``, ``m_grant_first`` and ``m_grant_last`` high; its pointer field
-is meaningless.
+is meaningless. The grant signals are listed below.
 
 .. table:: m_grant
 
@@ -129,7 +131,7 @@ per cycle.
 
 ``m_deq`` presents one cell per transfer. The egress reader reads the cell's
 payload in the cycle the handshake completes, and from the next cycle the block
-may grant that pointer again.
+may grant that pointer again. The dequeue signals are listed below.
 
 .. table:: m_deq
 
@@ -155,6 +157,8 @@ a credit, and every cell takes one credit.
 3.5 Credits and flow control
 ----------------------------
 
+Credits, pause and XOFF are carried by the level and pulse signals below.
+
 .. table:: Credits, pause and XOFF
 
    ===============  ===================  ===  ================================================
@@ -178,8 +182,8 @@ It exists for the low-power measurements.
 3.6 Register bus
 ----------------
 
-The register port is an APB4 slave on ``clk`` and ``rst_n``. The register map
-is in section 8.
+The register port is an APB4 slave on ``clk`` and ``rst_n``, with the signals
+below. The register map is in section 8.
 
 .. table:: s_apb
 
@@ -262,6 +266,8 @@ order, with a response valid pulse.
 6.1 Enqueue path
 ----------------
 
+The channels that carry a packet from admission to its queues are listed below.
+
 .. table:: Enqueue path channels
 
    ===================  ==================  ============  ==============================================================
@@ -290,6 +296,9 @@ because it keeps a buffer entry free for it.
 
 6.2 Dequeue path
 ----------------
+
+The channels from the scheduler's pick to the cell walk and its RAM reads are
+listed below.
 
 .. table:: Dequeue path channels
 
@@ -345,6 +354,8 @@ then sends the count decrement for the packet.
 6.3 Releases, flush and status
 ------------------------------
 
+The release, flush and status channels are listed below.
+
 .. table:: Release, flush and status channels
 
    ===================  ==================  ============  ==============================================================
@@ -362,6 +373,7 @@ then sends the count decrement for the packet.
    Flush status         qmgr, pfcwd         level         q_flush_pending
    Port status          deq, sched          level         port_ctx_one, port_ctx_two, port_credit
    Pause status         pfcwd, sched        level         q_paused, q_dropmode
+   XOFF levels          admit, top          level         xoff_level[NUM_PORTS * 8]
    XOFF mask            pfcwd, top          level         xoff_block[NUM_PORTS * 8]
    Drop mode            pfcwd, qmgr, admit  level         q_dropmode
    Pool status          admit, csr          level         stat_shared_used[CNT_W]
@@ -379,6 +391,10 @@ free channel only after its walker copy read has answered. ``cprel_count`` is
 the number of copies returned on the copy free and walker copy free channels in
 the previous cycle, 0 to 2. A count decrement for a packet must come at least one
 cycle after the handshake of that packet's descriptor write.
+
+The top level drives ``xoff_tx`` with ``xoff_level`` less the bits set in
+``xoff_block``, with no register between, so a storm holds the XOFF of its
+port and priority low from the cycle in which drop mode is set.
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
 queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are

@@ -149,12 +149,13 @@ The stages of a request accepted on s_enq in cycle t are listed below.
    =========  ==============================================================
    Cycle      Stage
    =========  ==============================================================
-   t + 1      Request checks and the profile index of the ingress group
-   t + 2      Profile limits and egress limits, each less the packet
+   t + 1      Profile index of the ingress group and the queue select
+   t + 2      Request checks, profile limits and egress limits, each less
+              the packet
    t + 3      Decision on the stored counts and the charges of the request
               in the commit stage
-   t + 4      Copy pool check, counter updates and events
-   t + 5      Decision offered on m_dec
+   t + 4      Copy pool check and counter updates (commit stage)
+   t + 5      Decision offered on m_dec, event pulses to rp_csr
    =========  ==============================================================
 
 A stall on m_dec holds every stage, and a held decision is taken again in each
@@ -262,9 +263,12 @@ When a packet's last cell is freed, its ingress accounting is released.
 -------------------
 
 The link RAM has 8 banks interleaved on the cell pointer's low bits, with a
-write buffer of about four entries in front. Reads take their bank first, and a
-buffered write drains into a bank that has no read. A full write buffer takes
-its bank, and the read it displaces is not granted in that cycle. A read
+write buffer of four entries in front. Reads take their bank first, and a
+buffered write drains into a bank that has no read. The buffer counts as full
+with three entries, because the grant sequencer and a tail link write can each
+add one in a cycle. A full write buffer drains its oldest entry into that
+entry's bank, and the read it displaces is not granted in that cycle. A walker
+read that has waited seven cycles goes ahead of both. A read
 returns the newest value written in an earlier cycle. Every read is granted by
 a handshake and answered exactly two cycles later, so a displaced read is never
 mistaken for an answered one.
@@ -377,15 +381,16 @@ counter. For each lossless queue the watchdog stores a start stamp at the first
 visit that finds the queue backlogged and paused. The stamp is cleared at once
 when the queue is picked, and at a visit that finds the queue empty or
 unpaused. A storm is declared at the first visit where the stamp is at least
-the detection time old, so the worst case is the detection time plus two fast
-scan periods less one cycle. Pause is sampled into a sticky bit per port and
+the detection time old. For a pause from cycle t the storm event therefore
+comes no later than the detection time plus two fast scan periods after t,
+and section 8.6 of the Rockport-TM Interface gives the exact window. Pause is sampled into a sticky bit per port and
 priority between visits, so a pause shorter than the scan gap still counts.
 
 A visit reads the queue's state in one cycle, and the decision and the write
 of the stamp and drop mode follow in the next. A pick in either cycle still
 clears the stamp. The fast scan starts in the first cycle of a pause rather
-than a cycle later from the sticky bit, so the pipeline does not move the
-worst case.
+than a cycle later from the sticky bit, so the pipeline keeps the storm
+inside that window.
 
 7.3 Drop mode and restore
 -------------------------
