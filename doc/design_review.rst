@@ -8,39 +8,43 @@ Rockport-TM Design Review
 The architecture was reviewed before design work by working concrete cases
 through it. The findings below are those that held for the plan, with the fix
 taken and the test or run that covers each. Test names are those of
-``dv/tests.txt``.
+``dv/tests.txt``, and a run is named by its make target. A checker name
+(``rp_*_chk`` in ``dv/checkers``) stands for its concurrent assertions, which
+run in every test of the testbench it is bound into. Where a test meets a case
+only in part, a note in section 4 says what is not reached.
 
 .. table:: Review findings
 
-   ===  ==================================================================  ========  ====================================================  ======================
+   ===  ==================================================================  ========  ====================================================  ==============================
    No.  Failing case                                                        Severity  Fix                                                   Covered by
-   ===  ==================================================================  ========  ====================================================  ======================
-   1    Two queues at quanta 1:3, the one in flight is skipped and gets     High      A queue in flight with a positive deficit keeps the   top_fairness
-        its quantum again, so picks alternate 1:1 and deficits grow                   pointer, and its port takes no DRR pick until the
-        until they wrap                                                               head advance. Same at group level.
-   2    Pick, pop, link read and head advance make a 6 to 7 cycle loop      High      Per-queue next QD, prefetched for single-cell and     top_single_queue
-        per queue, below the 5.16 cycles a 50 GbE port needs                          copy heads, so the pop installs the successor
-   3    A prefetch returns an old word after an append behind a lone head,  High      An append to a queue whose tail is its head loads     top_append_pick_race
+   ===  ==================================================================  ========  ====================================================  ==============================
+   1    Two queues at quanta 1:3, the one in flight is skipped and gets     High      A queue in flight with a positive deficit keeps the   top_fairness, top_random_1
+        its quantum again, so picks alternate 1:1 and deficits grow until             pointer, and its port takes no DRR pick until the
+        they wrap                                                                     head advance. Same at group level.
+   2    Pick, pop, link read and head advance make a 6 to 7 cycle loop per  High      Per-queue next QD, prefetched for single-cell and     top_single_queue,
+        queue, below the 5.16 cycles a 50 GbE port needs                              copy heads, so the pop installs the successor         top_b_single_queue
+   3    A prefetch returns an old word after an append behind a lone head,  High      An append to a queue whose tail is its head loads     top_append_pick_race (note 1)
         and the stale successor loses the appended packet                             the next QD and overrides reads in flight
    4    An append behind a multi-cell tail overwrites the first cell's      High      The last cell pointer travels with the packet and     top_multicell_b2b
         link word and cuts the tail's chain                                           becomes the tail link address
-   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks; reads first,      top_bank_conflict,
-        grants or dequeues at 7/8 of a cell per cycle                                 writes drain into free banks                          top_full_rate
+   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks; reads first,      unit_bufmgr_a_1,
+        grants or dequeues at 7/8 of a cell per cycle                                 writes drain into free banks                          top_full_rate, top_random_1
    6    The shared pool leaks at a minimum crossing (min 16, used 12, a     High      Only the part above the minimum is charged to the     top_min_crossing
         6-cell packet charges 6 and releases 2)                                       pool. Per-group stored counts (second review 4).
-   7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a
-        the same value, and the packet is never freed
-   8    A storm is declared up to one scan period late when service         High      Stamp at the first visit that finds the queue         top_pfc_storm_1,
-        stops just after a visit                                                      paused, cleared by a pick or an unpaused visit        top_pfc_wd_rules
+   7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a,
+        the same value, and the packet is never freed                                                                                       top_mc_release_burst
+   8    A storm is declared up to one scan period late when service stops   High      Stamp at the first visit that finds the queue         top_wd_phase, top_b_wd_phase,
+        just after a visit                                                            paused, cleared by a pick or an unpaused visit        top_pfc_storm_1
    9    Lossless multicast exhausts the copy pool with no XOFF and is       High      Copy reserve and copy XOFF and XON levels that        top_mc_copy_lossless
         dropped                                                                       assert XOFF for the sending group
-   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy      top_mc_copy_rate
-                                                                                      RAM banks, copy link RAM behind a write buffer
-   11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no             top_quantum_rewrite
-        queues look idle                                                              backlogged queue, otherwise at the group wrap
-   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    top_pfc_flush_1,
-        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         top_pfc_wd_rules
-   ===  ==================================================================  ========  ====================================================  ======================
+   10   Multicast tops out at 2/3 of a copy per cycle                       Medium    Descriptor written with the first copy, two copy RAM  top_mc_copy_rate
+                                                                                      banks, copy link RAM behind a write buffer
+   11   Shadow quanta applied mid-round because paused and in-flight        Medium    Applied at once only when the port has no backlogged  top_apply_paused,
+        queues look idle                                                              queue, otherwise at the group wrap                    top_quantum_rewrite
+   12   A stormed queue is picked while its flush waits, a restore          Medium    Flush-pending queues take no picks and no appends,    top_pfc_storm_1,
+        precedes the flush, and short pauses are missed                               restore follows the detach, sticky pause bits         top_cov_restore_hold,
+                                                                                                                                            top_pfc_wd_rules
+   ===  ==================================================================  ========  ====================================================  ==============================
 
 2 Second Review
 ===============
@@ -50,22 +54,21 @@ held for the plan as written.
 
 .. table:: Second review cases
 
-   ===  ==================================================================  ========  ====================================================  ======================
+   ===  ==================================================================  ========  ====================================================  ==============================
    No.  Failing case                                                        Severity  Fix                                                   Covered by
-   ===  ==================================================================  ========  ====================================================  ======================
-   1    A link read loses its bank to a full write buffer, the fixed        High      Link reads are granted by a handshake and answered    top_bank_conflict
+   ===  ==================================================================  ========  ====================================================  ==============================
+   1    A link read loses its bank to a full write buffer, the fixed        High      Link reads are granted by a handshake and answered    unit_bufmgr_a_1, top_random_1
         latency returns a wrong successor and the queue's list is lost                two cycles later. A cell is sent and freed only
                                                                                       after its granted read.
-   2    Turns cut short by pause carry a deficit that grows by a quantum    High      A quantum is added only to a zero or negative         top_short_pauses
-        per turn, then the queue starves its peers for 0.58 ms                        deficit, so an interrupted turn resumes
+   2    Turns cut short by pause carry a deficit that grows by a quantum    High      A quantum is added only to a zero or negative         top_short_pauses,
+        per turn, then the queue starves its peers for 0.58 ms                        deficit, so an interrupted turn resumes               top_pfc_wd_rules
    3    A full shared pool drops a one-cell network-control packet whose    High      A packet that fits in its group's unused minimum      top_nc_full_pool
         group has its minimum unused, because alpha x 0 admits nothing                skips the egress threshold
-   4    A minimum changed under traffic leaves the shared pool charged      High      Each group stores its shared-cell count, and a        top_min_change
-        or releases cells never charged                                               release returns cells from the stored counts
+   4    A minimum changed under traffic leaves the shared pool charged or   High      Each group stores its shared-cell count, and a        top_min_change
+        releases cells never charged                                                  release returns cells from the stored counts
    5    Clearing a negative deficit when a queue empties lets an            Medium    Only a positive deficit is cleared when a queue or    top_neg_deficit
         intermittent queue send twice its share                                       group becomes empty
-   ===  ==================================================================  ========  ====================================================  ======================
-
+   ===  ==================================================================  ========  ====================================================  ==============================
 
 3 Review of Later Changes
 =========================
@@ -78,71 +81,96 @@ cases below before it was taken.
 
 .. table:: Later change cases
 
-   ===  ==================================================================  ========  ====================================================  ======================
+   ===  ==================================================================  ========  ====================================================  ==============================
    No.  Failing case                                                        Severity  Fix                                                   Covered by
-   ===  ==================================================================  ========  ====================================================  ======================
+   ===  ==================================================================  ========  ====================================================  ==============================
    1    The eligibility summary is a cycle old and port status shows a      High      A port picked in the previous cycle counts as ready   top_line_rate,
-        pick's context two cycles late, so a port with one free context               only with both contexts free, and a port waits 3      rp_sched_chk
-        picked in cycle t still looks ready at t + 2                                  cycles after every evaluation
-   2    A calendar with two adjacent slots of one port gives that port      Medium    A slot passed while its port waits out its window is  top_calendar_adjacent
-        1 of 7 evaluations instead of 2 of 8                                          kept as a claim and served before the calendar
+        pick's context two cycles late, so a port with one free context               only with both contexts free, and a port waits 3      top_empty_freelist,
+        picked in cycle t still looks ready at t + 2                                  cycles after every evaluation                         rp_sched_chk
+   2    A calendar with two adjacent slots of one port gives that port 1    Medium    A slot passed while its port waits out its window is  top_calendar_adjacent
+        of 7 evaluations instead of 2 of 8                                            kept as a claim and served before the calendar
    3    The DRR step reads status two cycles before its pick, so a queue    High      The pick is checked against its own cycle's status,   top_pause_mid_round,
-        can be paused, put in drop mode or flushed in between                         and a refused pick commits nothing                    top_nc_preempt
-   4    A counter clear meets a drain of the same queue in flight, and      High      The drain is cancelled at every stage and the         unit_csr_a
-        the drain writes the old sum back after the clear                             counter's written flag is cleared
-   5    A counter read meets a drain write of the same word                 Medium    The read adds the RAM word, the drain in flight and   unit_csr_a
-                                                                                      the pending count
-   6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a,
-        count before the drain comes around                                           cycles in build A), asserted in the checker           rp_csr_chk
+        can be paused, put in drop mode or flushed in between                         and a refused pick commits nothing                    top_pfc_wd_rules, rp_sched_chk
+   4    A counter clear meets a drain of the same queue in flight, and the  High      The drain is cancelled at every stage and the         unit_csr_a,
+        drain writes the old sum back after the clear                                 counter's written flag is cleared                     top_counter_saturation
+   5    A counter read meets a drain write of the same word                 Medium    The read adds the RAM word, the drain in flight and   unit_csr_a,
+                                                                                      the pending count                                     top_counter_saturation
+   6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a, rp_csr_chk
+        count before the drain comes around                                           cycles in build A), asserted in the checker
    7    An idle free list with a non-empty stack moves one pointer pair     Medium    The cache spills at six pointers and refills at two,  top_pwr_idle
-        between cache and RAM every cycle and never stops enabling the                so an idle list leaves its RAM alone
-        RAM
-   8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so    top_mc_release_burst
-        while the first copy of its packet is already appended                        a descriptor write is never refused
-   9    The calendar's slot candidates are registered a cycle before the    High      The candidate stage leaves out the ports still in     rp_sched_cal_chk,
-        search, so they miss the port evaluated in that cycle and a                   their window in the next cycle. The slots of the      top_calendar_adjacent,
-        calendar load, and a port is found again inside its window or on              port just evaluated are removed by a mask             top_line_rate,
-        a slot it no longer owns                                                      registered with its evaluation, and the search reads  top_calendar_rewrite
-                                                                                      a calendar copy loaded one cycle after the
-                                                                                      candidates' copy
-   10   Stage 2 selects the granted step from the registered steps of       High      The grant register and the steps load together on     rp_sched_chk,
-        every port, and a grant left from an earlier evaluation selects               every evaluation, and stage 3 takes stage 2 only in   top_fairness,
-        a stale step                                                                  the cycle after one                                   top_quantum_rewrite
-   11   Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a,
-        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      top_registers,
-                                                                                                                                            rp_csr_chk
+        between cache and RAM every cycle and never stops enabling the RAM            so an idle list leaves its RAM alone
+   8    A descriptor write waits behind a full descriptor write buffer      Medium    One buffer entry is kept for descriptor writes, so a  top_mc_release_burst,
+        while the first copy of its packet is already appended                        descriptor write is never refused                     top_mc_copy_rate,
+                                                                                                                                            rp_bufmgr_chk (note 2)
+   9    The calendar's slot candidates are registered a cycle before the    High      The candidate stage leaves out the ports still in     top_calendar_adjacent,
+        search, so they miss the port evaluated in that cycle and a                   their window in the next cycle. The slots of the      top_calendar_rewrite,
+        calendar load, and a port is found again inside its window or on a            port just evaluated are removed by a mask registered  top_line_rate,
+        slot it no longer owns                                                        with its evaluation, and the search reads a calendar  rp_sched_cal_chk
+                                                                                      copy loaded one cycle after the candidates' copy
+   10   Stage 2 selects the granted step from the registered steps of       High      The grant register and the steps load together on     top_fairness,
+        every port, and a grant left from an earlier evaluation selects a             every evaluation, and stage 3 takes stage 2 only in   top_quantum_rewrite,
+        stale step                                                                    the cycle after one                                   rp_sched_chk
+   11   Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a, top_registers,
+        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      rp_csr_chk (note 3)
    12   A link or copy read is refused after the arbiter has chosen the     High      The read request passes a two-entry register slice    top_mc_copy_rate,
-        next read, and the refused read changes on the channel or a                   that keeps order, and a context loads no second read  top_mc_random_1,
-        response reaches the wrong context                                            before its first is granted                           rp_deq_chk
-   13   A charge or release reads its group in cycle c while another slot   High      Each update slot takes the counts written to its      top_random_2 (charge
-        writes that group at the end of c, and its own write in c + 1                 group in the previous cycle instead of the read       after a release),
-        undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  rp_admit_grp_chk,
-                                                                                                                                            top_admit_meet_1,
-                                                                                                                                            top_admit_meet_2;
-                                                                                                                                            a release after a
-                                                                                                                                            charge with another
-                                                                                                                                            group behind it is
-                                                                                                                                            not reached
-   14   A release in the update stage and the charge of the commit stage    High      The read stage compares the release's group with the  top_random_2,
-        hit one group, and both write it                                              group the commit stage holds in the next cycle (the   rp_admit_grp_chk
-                                                                                      decision's when the pipeline moves, its own when it
+        next read, and the refused read changes on the channel or a                   that keeps order, and a context loads no second read  top_mc_random_1, rp_deq_chk
+        response reaches the wrong context                                            before its first is granted                           (note 4)
+   13   A charge or release reads its group in cycle c while another slot   High      Each update slot takes the counts written to its      top_random_2,
+        writes that group at the end of c, and its own write in c + 1                 group in the previous cycle instead of the read       top_admit_meet_1,
+        undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  top_admit_meet_2,
+                                                                                                                                            rp_admit_grp_chk (note 5)
+   14   A release in the update stage and the charge of the commit stage    High      The read stage compares the release's group with the  top_admit_meet_1,
+        hit one group, and both write it                                              group the commit stage holds in the next cycle (the   top_admit_meet_2,
+                                                                                      decision's when the pipeline moves, its own when it   rp_admit_grp_chk
                                                                                       stalls). A matching release is merged into the
                                                                                       charge.
-   15   Decisions no longer see an ingress release that arrived in the      Medium    Rule in the specification (section 4.3): the group    top_min_crossing,
-        cycle after the request, because the update stage writes a cycle              counts show ingress releases up to cycle t and the    top_pfc_headroom,
-        later                                                                         shared total up to cycle t - 1                        top_pfc_line_rate
-   16   The precompute stage indexes alpha, mark level and drop mode of     Medium    Each destination port has its own registered one-hot  make synth-units,
-        144 queues with a computed queue number, too slow for one cycle               queue select, decoded in the profile stage            top_random_1
-   17   The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       rp_pfcwd_chk,
-        in the write cycle is lost under a kept stamp, and the storm                  visit queue and drops the stamp. The live pause       top_wd_phase,
-        comes one cycle past the window of a pause from cycle t                       starts the fast scan in the first cycle of a pause.   top_b_wd_phase
-   18   In the full build the live pause reaches every sticky bit through   High      Each sticky bit is set by its own pause and cleared   top_pfc_storm_1,
-        the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan,
-        144, about 24 cells from a late input                                         registers and meets the visit in one AND, and the     rp_pfcwd_chk
+   15   Decisions no longer see an ingress release that arrived in the      Medium    Rule in the specification (section 4.3): the group    top_admit_meet_1,
+        cycle after the request, because the update stage writes a cycle              counts show ingress releases up to cycle t and the    top_min_crossing,
+        later                                                                         shared total up to cycle t - 1                        top_pfc_headroom (note 6)
+   16   The precompute stage indexes alpha, mark level and drop mode of     Medium    Each destination port has its own registered one-hot  make synth-units, top_random_1
+        144 queues with a computed queue number, too slow for one cycle               queue select, decoded in the profile stage
+   17   The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       top_wd_phase, top_b_wd_phase,
+        in the write cycle is lost under a kept stamp, and the storm comes            visit queue and drops the stamp. The live pause       rp_pfcwd_chk (note 7)
+        one cycle past the window of a pause from cycle t                             starts the fast scan in the first cycle of a pause.
+   18   In the full build the live pause reaches every sticky bit through   High      Each sticky bit is set by its own pause and cleared   make synth, top_pfc_storm_1,
+        the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan, rp_pfcwd_chk
+        144, about 24 cells from a late input                                         registers and meets the visit in one AND, and the
                                                                                       queue pause flops have their own enables
-   19   In build B the prefetch fire strobe, which follows the link port's  High      A tag stage loads only behind a valid tag, and the    top_b_single_queue,
-        bank check, enables every response tag stage, the hold payload and            hold payload at every commit, so the strobe enables   unit_qmgr_small_1
-        the safe flag of all 64 queues, and the round-robin mask takes a              the first tag stage alone. It is ANDed in after the
+   19   In build B the prefetch fire strobe, which follows the link port's  High      A tag stage loads only behind a valid tag, and the    make synth,
+        bank check, enables every response tag stage, the hold payload and            hold payload at every commit, so the strobe enables   top_b_single_queue,
+        the safe flag of all 64 queues, and the round-robin mask takes a              the first tag stage alone. It is ANDed in after the   unit_qmgr_small_1
         second prefix over the pick                                                   pick's reduction, and the mask reuses the prefix
                                                                                       that found the first request
-   ===  ==================================================================  ========  ====================================================  ======================
+   ===  ==================================================================  ========  ====================================================  ==============================
+
+4 Coverage Notes
+================
+
+The notes below give the parts of a case that its tests do not reach.
+
+.. table:: Coverage notes
+
+   ====  ================  ==========================================================================
+   Note  Case              Not reached
+   ====  ================  ==========================================================================
+   1     Finding 3         top_append_pick_race appends to a queue in the cycle of its pick
+                           (``cp_append_pick_same_queue``), but no cover point confirms a prefetch
+                           in flight while the tail link write of the same word is made. The rp_qmgr
+                           unit testbench counts such races and counted none in its four tests.
+   2     Later change 8    rp_bufmgr_chk asserts that every descriptor write is taken at once, but no
+                           cover point confirms one while decrements hold every other buffer entry.
+   3     Later change 11   unit_csr_a starts each setup phase in the cycle after the previous
+                           ``s_apb_pready``. No test changes ``s_apb_paddr`` between transfers while
+                           ``s_apb_psel`` is low.
+   4     Later change 12   Link and copy reads are refused (``cp_link_read_refused``,
+                           ``cp_copy_read_refused``), but no test holds a link read refused for more
+                           than two cycles while the read slice holds the next read.
+   5     Later change 13   A release that follows a charge of the same group, while the commit stage
+                           holds another group, is reached by no test.
+   6     Later change 15   Releases arrive in the cycle after a request of their group
+                           (``cp_release_d_next_cycle``), but the tests compare such decisions with
+                           the reference model's bounds, so the rule is not checked cycle by cycle.
+   7     Later change 17   top_wd_phase sweeps picks across the visit of the watched queue and
+                           rp_pfcwd_chk asserts the outcome of every visit, but no cover point
+                           confirms a pick in the write cycle of a visit.
+   ====  ================  ==========================================================================
