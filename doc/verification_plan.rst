@@ -197,9 +197,32 @@ before, when its pending count is most likely still waiting.
    Later 8       cp_descriptor_meets_decrement   Descriptor write and count decrement in one cycle           top_mc_flush_shared
    ============  ==============================  ==========================================================  ==========================
 
-The remaining points of ``dv/cover_points.txt`` name other channel cases
-(copy RAM turns, the watchdog with its enable off, the calendar loaded
-under backlog) and are described there.
+2.7 Other channel cases
+-----------------------
+
+The remaining points of ``dv/cover_points.txt`` name the channel cases below.
+
+.. table:: Other cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_mark                       ECN mark                                                     top_mc_random_2
+   cp_overflow_meets_clear       CREDIT_OVERFLOW clear in the cycle of an overflow            top_credit_overflow
+   cp_storm                      Storm declared                                               top_pfc_storm_1
+   cp_pause_ignored_dropmode     Pause received for a queue in drop mode                      top_mc_flush_shared
+   cp_pick_after_unpause         Lossless queue picked within 4 cycles of its pause ending    top_pfc_wd_rules
+   cp_stall_watchdog_off         Paused, backlogged lossless queue with WD_CTRL at 0          top_pfc_wd_rules
+   cp_quantum_apply_idle         ``cfg_apply`` for a port with no backlog                     top_quantum_rewrite
+   cp_calendar_load_backlogged   ``cfg_cal_load`` while every port is backlogged              top_calendar_rewrite
+   cp_nc_preempt                 Network-control pick while a DRR queue of its port is        top_nc_preempt
+                                 backlogged
+   cp_flush_copy_head            Flush of a list headed by a copy                             top_mc_flush_shared
+   cp_copy_read_meets_walker     Copy read and walker copy read waiting together              top_flush_copies_busy
+   cp_copy_read_refused          Copy read refused                                            top_mc_copy_rate
+   cp_copy_link_same_bank        Copy prefetch and copy read on one copy-link bank            top_mc_copy_rate
+   cp_two_copies_released        Two copies returned in one cycle                             top_flush_copies_busy
+   ============================  ===========================================================  ==========================
 
 3 Tests of the Plan
 ===================
@@ -292,6 +315,7 @@ flight. The cycle-exact rule of section 4.3 of the specification (a release
 arriving in cycle t + 1 is seen, one arriving later is not) is covered but
 not checked cycle by cycle.
 
-The counter saturation test needs the register-file path of build A, and
-turns off the read check of the counter checker after loading the word,
-since that checker counts events only.
+The counter saturation test needs the register-file path of build A, so it
+has no build B line. It loads the counter word through the register-file
+model and loads the same value into the counter checker's own counts, so the
+checker's read check stays on.
