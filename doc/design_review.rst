@@ -157,8 +157,9 @@ The notes below give the parts of a case that its tests do not reach.
                            (``cp_append_pick_same_queue``), but no cover point confirms a prefetch
                            in flight while the tail link write of the same word is made. The rp_qmgr
                            unit testbench counts such races and counted none in its four tests.
-   2     Later change 8    rp_bufmgr_chk asserts that every descriptor write is taken at once, but no
-                           cover point confirms one while decrements hold every other buffer entry.
+   2     Later change 8    rp_bufmgr_chk asserts that the descriptor write buffer always keeps a free
+                           entry, but no cover point confirms a descriptor write while decrements hold
+                           every other entry.
    3     Later change 11   unit_csr_a starts each setup phase in the cycle after the previous
                            ``s_apb_pready``. No test changes ``s_apb_paddr`` between transfers while
                            ``s_apb_psel`` is low.
