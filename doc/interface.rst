@@ -398,7 +398,9 @@ port and priority low from the cycle in which drop mode is set.
 
 The per-queue status vectors are ``NUM_QUEUES`` bits wide, indexed by global
 queue, and ``q_head_len`` is ``NUM_QUEUES * 14`` bits. The per-port vectors are
-``NUM_PORTS`` bits wide. Every status vector is a register output.
+``NUM_PORTS`` bits wide. Every queue, port and pause status vector is a
+register output. ``xoff_level`` and ``xoff_block`` are formed from registers
+by logic alone.
 
 .. table:: Status meanings
 
