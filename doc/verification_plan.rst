@@ -295,11 +295,11 @@ runner (``vl_`` runs).
    Single destination by          20 of 20 packets appended once as unicast, no copy entry,   top_mc_single_threshold,
    thresholds                     20 drops on each refused queue (builds A and B)             top_b_mc_single_threshold
    Storm window around visits     48 trials (A) and 22 (B), no storm early or late            top_wd_phase, top_b_wd_phase
-   Calendar rewrite               Every port within 0.001 of its share before and after,      top_calendar_rewrite
+   Calendar rewrite               Every port within 0.0004 of its share before and after,     top_calendar_rewrite
                                   none empty
-   Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
-                                  cycles, and cp_two_releases_meet_request was hit 12 times.
-                                  4,893 of 7,073 decisions lay between the model's bounds
+   Admission meetings             Seed 2: both release channels met on the group in 18        top_admit_meet_2
+                                  cycles, and cp_two_releases_meet_request was hit 19 times.
+                                  4,936 of 7,116 decisions lay between the model's bounds
    Plan tests under Verilator     13 of 13 plan test lines pass                               ``vl_`` runs of plan tests
    =============================  ==========================================================  ===============================
 
