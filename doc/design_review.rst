@@ -27,8 +27,8 @@ only in part, a note in section 4 says what is not reached.
         and the stale successor loses the appended packet                             the next QD and overrides reads in flight
    4    An append behind a multi-cell tail overwrites the first cell's      High      The last cell pointer travels with the packet and     top_multicell_b2b
         link word and cuts the tail's chain                                           becomes the tail link address
-   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks; reads first,      unit_bufmgr_a_1,
-        grants or dequeues at 7/8 of a cell per cycle                                 writes drain into free banks                          top_full_rate, top_random_1
+   5    A link write has no slot when it meets a same-bank read, capping    High      Write buffer in front of the banks. Reads go first,   unit_bufmgr_a_1,
+        grants or dequeues at 7/8 of a cell per cycle                                 and writes drain into free banks                      top_full_rate, top_random_1
    6    The shared pool leaks at a minimum crossing (min 16, used 12, a     High      Only the part above the minimum is charged to the     top_min_crossing
         6-cell packet charges 6 and releases 2)                                       pool. Per-group stored counts (second review 4).
    7    Two read-then-write decrements of one reference count both write    High      One read-modify-write pipeline with forwarding        unit_bufmgr_desc_a,
