@@ -156,7 +156,10 @@ point below where a port or channel condition can name it. Second review case
 5 has none, because a deficit is not visible at any port. Later change cases
 4 and 5 concern the counter drain, which is internal to rp_csr, so their
 points name a clear or read of a counter that has a drop in the 16 cycles
-before, when its pending count is most likely still waiting.
+before, when its pending count is most likely still waiting. Later change
+cases 10, 11, 13 and 16 to 19 have no point of their own, because their
+conditions lie inside one unit's pipeline, and the Rockport-TM Design Review
+names the tests and checkers that reach them.
 
 .. table:: Review cover points
 
@@ -195,6 +198,11 @@ before, when its pending count is most likely still waiting.
                                                  one cycle
    Later 7       cp_idle_after_deep_use          Every cell free for 64 cycles after 64 or more were in use  top_empty_freelist
    Later 8       cp_descriptor_meets_decrement   Descriptor write and count decrement in one cycle           top_mc_flush_shared
+   Later 9       cp_calendar_load_backlogged     ``cfg_cal_load`` while every port is backlogged             top_calendar_rewrite
+   Later 12      cp_copy_read_refused            Copy read refused                                           top_mc_copy_rate
+   Later 12      cp_link_read_refused            See second review case 1                                    top_random_1
+   Later 14      cp_release_in_commit            See section 2.5                                             top_admit_meet_1
+   Later 15      cp_release_d_next_cycle         See section 2.5                                             top_admit_meet_1
    ============  ==============================  ==========================================================  ==========================
 
 2.7 Other channel cases
