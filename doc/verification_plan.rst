@@ -157,9 +157,8 @@ point below where a port or channel condition can name it. Second review case
 4 and 5 concern the counter drain, which is internal to rp_csr, so their
 points name a clear or read of a counter that has a drop in the 16 cycles
 before, when its pending count is most likely still waiting. Later change
-cases 10, 11, 13 and 16 to 19 have no point of their own, because their
-conditions lie inside one unit's pipeline, and the Rockport-TM Design Review
-names the tests and checkers that reach them.
+cases 10, 11, 13 and 16 to 19 have no point of their own, and the
+Rockport-TM Design Review names the tests and checkers that reach them.
 
 .. table:: Review cover points
 
