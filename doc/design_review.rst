@@ -94,8 +94,9 @@ cases below before it was taken.
    4    A counter clear meets a drain of the same queue in flight, and the  High      The drain is cancelled at every stage and the         unit_csr_a,
         drain writes the old sum back after the clear                                 counter's written flag is cleared                     top_counter_saturation
    5    A counter read meets a drain write of the same word                 Medium    The read adds the RAM word, the drain in flight and   unit_csr_a,
-                                                                                      the pending count                                     top_counter_saturation
-   6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a, rp_csr_chk
+                                                                                      the pending count                                     top_counter_saturation,
+                                                                                                                                            rp_csr_count_chk
+   6    An event on every queue every cycle overflows a narrow pending      High      Pending widths cover the worst drain interval (231    unit_csr_a, rp_csr_count_chk
         count before the drain comes around                                           cycles in build A), asserted in the checker
    7    An idle free list with a non-empty stack moves one pointer pair     Medium    The cache spills at six pointers and refills at two,  top_pwr_idle
         between cache and RAM every cycle and never stops enabling the RAM            so an idle list leaves its RAM alone

@@ -385,8 +385,21 @@ module rp_sched_drr #(
   // Pause, drop mode and credit can change after the step was chosen, so the
   // pick is checked against the status of its own cycle. A refused pick
   // commits nothing and the port is simply evaluated again.
+
+  // The status vectors are padded to a power of two, so that every index
+  // value selects a defined bit.
+  reg [  (1<<GQ_W)-1:0] q_elig_padded;
+  reg [(1<<PORT_W)-1:0] port_ready_padded;
+
+  always @(*) begin
+    q_elig_padded                    = {(1 << GQ_W) {1'b0}};
+    q_elig_padded[NUM_QUEUES-1:0]    = q_elig;
+    port_ready_padded                = {(1 << PORT_W) {1'b0}};
+    port_ready_padded[NUM_PORTS-1:0] = port_ready;
+  end
+
   wire s3_take = s3_nc_reg | s3_pick_reg;
-  wire s3_ok = q_elig[s3_queue_reg] & port_ready[s3_port_reg];
+  wire s3_ok = q_elig_padded[s3_queue_reg] & port_ready_padded[s3_port_reg];
   wire s3_commit = s3_valid_reg & (~s3_take | s3_ok);
 
   assign pick_valid = s3_valid_reg & s3_ok & (s3_nc_reg | s3_drr_pick_reg);
@@ -547,12 +560,19 @@ module rp_sched_drr #(
 
       assign g_ptr[p*GRP_W+:GRP_W] = ptr_reg;
 
-      // The DRR of a port is stuck while its current group has a positive
-      // deficit and that group's current queue is in flight with a positive
-      // deficit. Such a port is left out of the calendar search.
+      // The group vectors are padded to a power of two, so that every
+      // pointer value selects a defined entry.
       wire [GRP_W-1:0] cur_group = ptr_reg;
-      wire [CLASS_GROUPS*SLOT_W-1:0] port_q_ptr = q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W];
-      wire [CLASS_GROUPS-1:0] port_g_pos = g_pos[p*CLASS_GROUPS+:CLASS_GROUPS];
+      reg [(1<<GRP_W)*SLOT_W-1:0] port_q_ptr;
+      reg [(1<<GRP_W)-1:0] port_g_pos;
+
+      always @* begin
+        port_q_ptr                          = {((1 << GRP_W) * SLOT_W) {1'b0}};
+        port_q_ptr[CLASS_GROUPS*SLOT_W-1:0] = q_ptr[p*CLASS_GROUPS*SLOT_W+:CLASS_GROUPS*SLOT_W];
+        port_g_pos                          = {(1 << GRP_W) {1'b0}};
+        port_g_pos[CLASS_GROUPS-1:0]        = g_pos[p*CLASS_GROUPS+:CLASS_GROUPS];
+      end
+
       wire [QUEUES_PER_PORT-1:0] port_q_hold = q_hold[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
       wire [SLOT_W-1:0] cur_slot = port_q_ptr[cur_group*SLOT_W+:SLOT_W];
       wire [QID_W-1:0] cur_local;
@@ -565,6 +585,9 @@ module rp_sched_drr #(
         assign cur_local = cur_slot[QID_W-1:0];
       end
 
+      // The DRR of a port is stuck while its current group has a positive
+      // deficit and that group's current queue is in flight with a positive
+      // deficit. Such a port is left out of the calendar search.
       assign port_stuck[p] = port_g_pos[cur_group] & port_q_hold[cur_local];
     end
   endgenerate

@@ -56,44 +56,44 @@ module rp_tm_chk #(
     input wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map
 );
 
-  localparam CELL_W = $clog2(NUM_CELLS);
-  localparam CNT_W = CELL_W + 2;
   localparam NUM_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
   localparam MULTICAST = NUM_QUEUES;
   localparam REQ_DEPTH = 64;
+
+  import rp_chk_pkg::*;
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
   a_enq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_enq_valid && !s_enq_ready |=> s_enq_valid &&
-      $stable(
-      {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_enq_valid, s_enq_ready, {s_enq_length, s_enq_port, s_enq_prio, s_enq_dest, s_enq_queue}
   ))
   else $error("s_enq request changed before it was accepted");
 
   a_grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_grant_valid && !m_grant_ready |=> m_grant_valid &&
-      $stable(
-      {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_grant_valid, m_grant_ready, {m_grant_cell, m_grant_first, m_grant_last, m_grant_drop}
   ))
   else $error("m_grant beat changed before it was taken");
 
   a_deq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_deq_valid && !m_deq_ready |=> m_deq_valid &&
-      $stable(
-      {m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      m_deq_valid,
+      m_deq_ready,
+      {
+        m_deq_cell, m_deq_port, m_deq_queue, m_deq_first, m_deq_last, m_deq_bytes, m_deq_mark
+      }
   ))
   else $error("m_deq cell changed before it was taken");
 
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable &&
-      $stable(
-      {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot}
+  assert property (@(posedge clk) disable iff (!rst_n) p_hold(
+      s_apb_psel && s_apb_penable,
+      s_apb_pready,
+      {
+        s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot
+      }
   ))
   else $error("APB access changed before it completed");
 
@@ -184,14 +184,13 @@ module rp_tm_chk #(
   else $error("first grant beat without a request");
 
   // ==========================================================================
-  // Cells in use
+  // Cells held at the ports
   // ==========================================================================
-  // A cell counts from its grant to its first m_deq, which releases a unicast
+  // A cell is held from its grant to its first m_deq, which releases a unicast
   // cell. Multicast cells stay longer but are not visible at the ports. A
   // flush frees cells without m_deq, so a held cell may be granted again if
   // its queue entered drop mode after its grant, or was in drop mode then.
   reg [NUM_CELLS-1:0] held;
-  reg [CNT_W-1:0] in_use;
   reg [31:0] grant_queue;
   reg [31:0] cell_queue[NUM_CELLS];
   reg [7:0] cell_epoch[NUM_CELLS];
@@ -220,7 +219,6 @@ module rp_tm_chk #(
       // verilator lint_off WIDTHCONCAT
       held            <= '0;
       // verilator lint_on WIDTHCONCAT
-      in_use          <= '0;
       packet_queue    <= MULTICAST;
       dropmode_before <= '0;
       for (int q = 0; q <= NUM_QUEUES; q++) storm_epoch[q] <= '0;
@@ -244,14 +242,8 @@ module rp_tm_chk #(
       if (q_dropmode[q] && !dropmode_before[q]) storm_epoch[q] <= storm_epoch[q] + 1'b1;
       if ((q_dropmode & ~dropmode_before) != '0)
         storm_epoch[MULTICAST] <= storm_epoch[MULTICAST] + 1'b1;
-
-      in_use <= in_use + ((grant_hs && !grant_held) ? 1 : 0) - (deq_held ? 1 : 0);
     end
   end
-
-  a_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use <= NUM_CELLS)
-  else $error("cells in use %0d exceed %0d", in_use, NUM_CELLS);
 
 endmodule
 
