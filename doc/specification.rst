@@ -266,10 +266,10 @@ The link RAM has 8 banks interleaved on the cell pointer's low bits, with a
 write buffer of four entries in front. Reads take their bank first, and a
 buffered write drains into a bank that has no read. The buffer counts as full
 with three entries, because the grant sequencer and a tail link write can each
-add one in a cycle. A full write buffer drains its oldest entry into that
-entry's bank, and the read it displaces is not granted in that cycle. A walker
-read that has waited seven cycles goes ahead of both. A read
-returns the newest value written in an earlier cycle. Every read is granted by
+add one in a cycle. A full write buffer drains the entry in its lowest
+occupied slot into that entry's bank, and the read it displaces is not granted
+in that cycle. A walker read that has waited seven cycles goes ahead of both.
+A read returns the newest value written in an earlier cycle. Every read is granted by
 a handshake and answered exactly two cycles later, so a displaced read is never
 mistaken for an answered one.
 
