@@ -269,9 +269,9 @@ with three entries, because the grant sequencer and a tail link write can each
 add one in a cycle. A full write buffer drains the entry in its lowest
 occupied slot into that entry's bank, and the read it displaces is not granted
 in that cycle. A walker read that has waited seven cycles goes ahead of both.
-A read returns the newest value written in an earlier cycle. Every read is granted by
-a handshake and answered exactly two cycles later, so a displaced read is never
-mistaken for an answered one.
+A read returns the newest value written in an earlier cycle. Every read is
+granted by a handshake and answered exactly two cycles later, so a displaced
+read is never mistaken for an answered one.
 
 6 Scheduler
 ===========
