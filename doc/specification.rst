@@ -381,10 +381,11 @@ counter. For each lossless queue the watchdog stores a start stamp at the first
 visit that finds the queue backlogged and paused. The stamp is cleared at once
 when the queue is picked, and at a visit that finds the queue empty or
 unpaused. A storm is declared at the first visit where the stamp is at least
-the detection time old. For a pause from cycle t the storm event therefore
-comes no later than the detection time plus two fast scan periods after t,
-and section 8.6 of the Rockport-TM Interface gives the exact window. Pause is sampled into a sticky bit per port and
-priority between visits, so a pause shorter than the scan gap still counts.
+the detection time old. For a backlogged, unpicked queue paused from cycle t
+the storm event therefore comes no later than the detection time plus two
+fast scan periods after t, and section 8.6 of the Rockport-TM Interface gives
+the exact window. Pause is sampled into a sticky bit per port and priority
+between visits, so a pause shorter than the scan gap still counts.
 
 A visit reads the queue's state in one cycle, and the decision and the write
 of the stamp and drop mode follow in the next. A pick in either cycle still
