@@ -156,7 +156,9 @@ point below where a port or channel condition can name it. Second review case
 5 has none, because a deficit is not visible at any port. Later change cases
 4 and 5 concern the counter drain, which is internal to rp_csr, so their
 points name a clear or read of a counter that has a drop in the 16 cycles
-before, when its pending count is most likely still waiting.
+before, when its pending count is most likely still waiting. Later change
+cases 10, 11, 13 and 16 to 19 have no point of their own, and the
+Rockport-TM Design Review names the tests and checkers that reach them.
 
 .. table:: Review cover points
 
@@ -195,11 +197,39 @@ before, when its pending count is most likely still waiting.
                                                  one cycle
    Later 7       cp_idle_after_deep_use          Every cell free for 64 cycles after 64 or more were in use  top_empty_freelist
    Later 8       cp_descriptor_meets_decrement   Descriptor write and count decrement in one cycle           top_mc_flush_shared
+   Later 9       cp_calendar_load_backlogged     ``cfg_cal_load`` while every port is backlogged             top_calendar_rewrite
+   Later 12      cp_copy_read_refused            Copy read refused                                           top_mc_copy_rate
+   Later 12      cp_link_read_refused            See second review case 1                                    top_random_1
+   Later 14      cp_release_in_commit            See section 2.5                                             top_admit_meet_1
+   Later 15      cp_release_d_next_cycle         See section 2.5                                             top_admit_meet_1
    ============  ==============================  ==========================================================  ==========================
 
-The remaining points of ``dv/cover_points.txt`` name other channel cases
-(copy RAM turns, the watchdog with its enable off, the calendar loaded
-under backlog) and are described there.
+2.7 Other channel cases
+-----------------------
+
+The remaining points of ``dv/cover_points.txt`` name the channel cases below.
+
+.. table:: Other cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_mark                       ECN mark                                                     top_mc_random_2
+   cp_overflow_meets_clear       CREDIT_OVERFLOW clear in the cycle of an overflow            top_credit_overflow
+   cp_storm                      Storm declared                                               top_pfc_storm_1
+   cp_pause_ignored_dropmode     Pause received for a queue in drop mode                      top_mc_flush_shared
+   cp_pick_after_unpause         Lossless queue picked within 4 cycles of its pause ending    top_pfc_wd_rules
+   cp_stall_watchdog_off         Paused, backlogged lossless queue with WD_CTRL at 0          top_pfc_wd_rules
+   cp_quantum_apply_idle         ``cfg_apply`` for a port with no backlog                     top_quantum_rewrite
+   cp_calendar_load_backlogged   ``cfg_cal_load`` while every port is backlogged              top_calendar_rewrite
+   cp_nc_preempt                 Network-control pick while a DRR queue of its port is        top_nc_preempt
+                                 backlogged
+   cp_flush_copy_head            Flush of a list headed by a copy                             top_mc_flush_shared
+   cp_copy_read_meets_walker     Copy read and walker copy read waiting together              top_flush_copies_busy
+   cp_copy_read_refused          Copy read refused                                            top_mc_copy_rate
+   cp_copy_link_same_bank        Copy prefetch and copy read on one copy-link bank            top_mc_copy_rate
+   cp_two_copies_released        Two copies returned in one cycle                             top_flush_copies_busy
+   ============================  ===========================================================  ==========================
 
 3 Tests of the Plan
 ===================
@@ -287,11 +317,11 @@ runner (``vl_`` runs).
    Single destination by          20 of 20 packets appended once as unicast, no copy entry,   top_mc_single_threshold,
    thresholds                     20 drops on each refused queue (builds A and B)             top_b_mc_single_threshold
    Storm window around visits     48 trials (A) and 22 (B), no storm early or late            top_wd_phase, top_b_wd_phase
-   Calendar rewrite               Every port within 0.001 of its share before and after,      top_calendar_rewrite
+   Calendar rewrite               Every port within 0.0004 of its share before and after,     top_calendar_rewrite
                                   none empty
-   Admission meetings             Seed 2: both release channels met on the group in 12        top_admit_meet_2
-                                  cycles, and cp_two_releases_meet_request was hit 12 times.
-                                  4,893 of 7,073 decisions lay between the model's bounds
+   Admission meetings             Seed 2: both release channels met on the group in 18        top_admit_meet_2
+                                  cycles, and cp_two_releases_meet_request was hit 19 times.
+                                  4,936 of 7,116 decisions lay between the model's bounds
    Plan tests under Verilator     13 of 13 plan test lines pass                               ``vl_`` runs of plan tests
    Register decode under noise    4,000 transfers per run, about 1,500 back to back and       top_apb_decode_1, _2,
                                   2,500 after changed addresses, 0 mismatches, then 1,205     top_b_apb_decode
@@ -316,6 +346,7 @@ flight. The cycle-exact rule of section 4.3 of the specification (a release
 arriving in cycle t + 1 is seen, one arriving later is not) is covered but
 not checked cycle by cycle.
 
-The counter saturation test needs the register-file path of build A, and
-turns off the read check of the counter checker after loading the word,
-since that checker counts events only.
+The counter saturation test needs the register-file path of build A, so it
+has no build B line. It loads the counter word through the register-file
+model and loads the same value into the counter checker's own counts, so the
+checker's read check stays on.
