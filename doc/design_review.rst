@@ -112,14 +112,16 @@ cases below before it was taken.
         every port, and a grant left from an earlier evaluation selects a             every evaluation, and stage 3 takes stage 2 only in   top_quantum_rewrite,
         stale step                                                                    the cycle after one                                   rp_sched_chk
    11   Back-to-back register accesses, where a setup phase follows the     Medium    The flags are decoded from the setup-phase address    unit_csr_a, top_registers,
-        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      rp_csr_chk (note 3)
+        access before it, act on decode flags of the previous address                 and load with ``addr_reg`` under the same enable      top_apb_decode_1,
+                                                                                                                                            rp_csr_chk
    12   A link or copy read is refused after the arbiter has chosen the     High      The read request passes a two-entry register slice    top_mc_copy_rate,
         next read, and the refused read changes on the channel or a                   that keeps order, and a context loads no second read  top_mc_random_1, rp_deq_chk
-        response reaches the wrong context                                            before its first is granted                           (note 4)
+        response reaches the wrong context                                            before its first is granted                           (note 3)
    13   A charge or release reads its group in cycle c while another slot   High      Each update slot takes the counts written to its      top_random_2,
         writes that group at the end of c, and its own write in c + 1                 group in the previous cycle instead of the read       top_admit_meet_1,
         undoes that update                                                            ones, and a stalled charge keeps the counts it wrote  top_admit_meet_2,
-                                                                                                                                            rp_admit_grp_chk (note 5)
+                                                                                                                                            top_admit_release_behind,
+                                                                                                                                            rp_admit_grp_chk
    14   A release in the update stage and the charge of the commit stage    High      The read stage compares the release's group with the  top_admit_meet_1,
         hit one group, and both write it                                              group the commit stage holds in the next cycle (the   top_admit_meet_2,
                                                                                       decision's when the pipeline moves, its own when it   rp_admit_grp_chk
@@ -127,11 +129,11 @@ cases below before it was taken.
                                                                                       charge.
    15   Decisions no longer see an ingress release that arrived in the      Medium    Rule in the specification (section 4.3): the group    top_admit_meet_1,
         cycle after the request, because the update stage writes a cycle              counts show ingress releases up to cycle t and the    top_min_crossing,
-        later                                                                         shared total up to cycle t - 1                        top_pfc_headroom (note 6)
+        later                                                                         shared total up to cycle t - 1                        top_pfc_headroom (note 4)
    16   The precompute stage indexes alpha, mark level and drop mode of     Medium    Each destination port has its own registered one-hot  make synth-units, top_random_1
         144 queues with a computed queue number, too slow for one cycle               queue select, decoded in the profile stage
    17   The watchdog writes a visit one cycle after reading it, so a pick   High      The write compares the pick with the registered       top_wd_phase, top_b_wd_phase,
-        in the write cycle is lost under a kept stamp, and the storm comes            visit queue and drops the stamp. The live pause       rp_pfcwd_chk (note 7)
+        in the write cycle is lost under a kept stamp, and the storm comes            visit queue and drops the stamp. The live pause       rp_pfcwd_chk (note 5)
         one cycle past the window of a pause from cycle t                             starts the fast scan in the first cycle of a pause.
    18   In the full build the live pause reaches every sticky bit through   High      Each sticky bit is set by its own pause and cleared   make synth, top_pfc_storm_1,
         the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan, rp_pfcwd_chk
@@ -161,18 +163,13 @@ The notes below give the parts of a case that its tests do not reach.
    2     Later change 8    rp_bufmgr_chk asserts that the descriptor write buffer always keeps a free
                            entry, but no cover point confirms a descriptor write while decrements hold
                            every other entry.
-   3     Later change 11   unit_csr_a starts each setup phase in the cycle after the previous
-                           ``s_apb_pready``. No test changes ``s_apb_paddr`` between transfers while
-                           ``s_apb_psel`` is low.
-   4     Later change 12   Link and copy reads are refused (``cp_link_read_refused``,
+   3     Later change 12   Link and copy reads are refused (``cp_link_read_refused``,
                            ``cp_copy_read_refused``), but no test holds a link read refused for more
                            than two cycles while the read slice holds the next read.
-   5     Later change 13   A release that follows a charge of the same group, while the commit stage
-                           holds another group, is reached by no test.
-   6     Later change 15   Releases arrive in the cycle after a request of their group
+   4     Later change 15   Releases arrive in the cycle after a request of their group
                            (``cp_release_d_next_cycle``), but the tests compare such decisions with
                            the reference model's bounds, so the rule is not checked cycle by cycle.
-   7     Later change 17   top_wd_phase sweeps picks across the visit of the watched queue and
+   5     Later change 17   top_wd_phase sweeps picks across the visit of the watched queue and
                            rp_pfcwd_chk asserts the outcome of every visit, but no cover point
                            confirms a pick in the write cycle of a visit.
    ====  ================  ==========================================================================
