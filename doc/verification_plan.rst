@@ -133,6 +133,8 @@ a request of the same ingress group.
    cp_release_w_next_cycle       ``irw`` of the group one cycle after its request             top_admit_meet_1
    cp_release_in_commit          Either release of the group two cycles after its request     top_admit_meet_1
    cp_two_releases_one_group     ``ird`` and ``irw`` of one group in one cycle                top_admit_meet_1
+   cp_release_behind_charge      ``ird`` of the group charged in the cycle before, while the   top_admit_release_behind
+                                 commit stage takes a request of another group
    cp_two_releases_meet_request  Both releases of one group one or two cycles after its       top_admit_meet_1
                                  request
    cp_min_crossing               Admitted packet that crosses its group minimum, decided      top_min_crossing
@@ -295,6 +297,11 @@ expected values come from the model or from the documents named.
                                      that its visit rules give: the stamp at a visit in the first scan
                                      period of the pause, the storm whole scan periods later and two cycles
                                      after its visit
+   top_admit_release_behind   A      Pairs of 64-byte unicast packets from two ingress groups, with a random
+                                     gap of 0 to 3 cycles after each pair, so that a release of the group
+                                     charged in the cycle before meets a commit of the other group. Every
+                                     admitted packet leaves, the buffer drains, the group counts are checked
+                                     by rp_admit_grp_chk, and cp_release_behind_charge must be hit
    =========================  =====  ===========================================================================
 
 4 Results
