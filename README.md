@@ -131,10 +131,10 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list in the simulator | every test passes | 99 of 99 pass | `make test` |
-| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,509 of 1,509), branches 99.6% (1,214 of 1,219), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point hit | 80 of 80 hit | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 446 s on 8 cores | `make formal` |
+| Whole test list in the simulator | every test passes | 108 of 108 pass | `make test` |
+| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,537 of 1,537), branches 99.6% (1,200 of 1,205), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point hit | 81 of 81 hit | `make coverage` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs | `make formal` |
 | Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030; proofs rerun on this RTL by `dv/mutants/prove_equiv.py`) | `make mutants` |
 | Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +19.6 ps, from `u_qmgr.u_prefetch.pf_hold_valid_reg` to the address of a copy link RAM macro in `u_mcast`; 391,345 cells, 66,080 flops | `make synth` |
 | Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +130.3 ps, from `u_admit.pre_alpha_reg` to `u_admit.dec_admit_reg`; 158,852 cells, 27,493 flops | `make synth` |
@@ -230,4 +230,4 @@ reported, but do not fail `make test`.
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
-| CI run time | `.ci/run` on a clean clone took 39.5 minutes on 8 cores (188 passed, 0 failed), against the half hour aimed at. The build A Verilator model compiles one 10.8 MB C++ file of the testbench module, which takes 14 minutes on its own, and the safety proof runs 7.5 minutes on one core. On 2 cores the run is estimated at about 100 minutes from the leg times, inside the 120-minute limit but not by much; it was not measured there. |
+| CI run time | `.ci/run` on a clean clone took 19.8 minutes on 8 cores (202 passed, 0 failed) with 136 CPU-minutes of work. Every leg is bound by the processor, so a 2-core machine is estimated at about 70 minutes, inside the 120-minute limit; it was not measured there. The build A Verilator testbench puts every test into one C++ function, so its largest file is compiled at -O0. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
