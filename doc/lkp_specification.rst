@@ -1,0 +1,297 @@
+===================================
+Rockport-TM Lookup Specification
+===================================
+
+1 Design
+========
+
+The lookup block serves the ingress pipeline of the switch with one route
+lookup and one ACL lookup per key, at one key per cycle and a fixed latency.
+Both searches are algorithmic. Routes sit in a multibit trie of stride 6 per
+(VRF, family) pair, and ACL rules sit in buckets of four slots at the leaves of
+a decision tree of bit cuts per family. Each trie level and each tree level
+has its own single-port RAM, read at most once per lookup in its own stage, so
+every RAM serves one lookup per cycle. Software builds the tables and changes
+them while lookups run. Its commands travel down the pipeline as bubbles in
+order with the lookups, so every lookup sees a whole table, old or new. The
+ports, word formats and registers are given in the Rockport-TM Lookup
+Interface document, which this document does not repeat.
+
+.. code-block:: text
+
+                       ┌──────────── rp_lkp_trie ─────────────┐
+    s_key ──► rp_lkp_head ─► level 0 ─► level 1 ─► ... ─► level 10 ─► result ─┐
+              key, roots,                                                  │
+              slot arbiter   ┌──────── rp_lkp_acl ─────────┐               ▼
+              credits, seq ─► level 0 ─► ... ─► level 7 ─► delay ─► rp_lkp_rule ─► rp_lkp_out ─► m_result
+                  ▲                                                slots, compare   join, FIFO
+                  │ command queue head                                                 │
+    APB ─► rp_lkp_csr ─► rp_lkp_upd ◄──────────── read data, completions ◄─────────────┘
+
+The block has the units below.
+
+.. table:: Units
+
+   ============  ==================================================================
+   Unit          Function
+   ============  ==================================================================
+   rp_lkp        Parameters, unit instances and wiring
+   rp_lkp_head   Key register, root table in two banks, head-slot arbiter between
+                 keys and command bubbles, result credits, update sequence
+   rp_lkp_trie   Route walk: one stage group per trie level with its node RAM,
+                 best match carried, then the route result RAM
+   rp_lkp_acl    ACL walk: one stage group per tree level with its node RAM, then
+                 a delay line so that the bucket meets the route result
+   rp_lkp_rule   Four slot RAMs read at one address, parallel compare, priority
+                 winner and default action
+   rp_lkp_upd    Staging buffer, command queue with data, read capture and
+                 completed-command count
+   rp_lkp_out    Join of the route and ACL results, result FIFO, m_result, credit
+                 return and result events
+   rp_lkp_csr    APB4 slave, register map, root table access, counters and error
+                 capture
+   ============  ==================================================================
+
+The block reuses the project's RAM wrapper (``rp_ram_sp``), which maps arrays
+over 4,096 bits to fakeram macros and enables a RAM only on a real access.
+
+2 Pipeline
+==========
+
+2.1 Slots
+---------
+
+Every cycle the head slot holds one of three things: an accepted key, a
+command bubble or nothing. The slot enters the route walk and the ACL walk
+together, and both halves reach the join in the same cycle, so the pipeline
+never stalls and never reorders. A key accepted in cycle t is in the key
+register in cycle t + 1, where it reads its roots from the active bank, and
+enters both walks in cycle t + 2.
+
+.. table:: Stage timing of a slot accepted or launched in cycle t
+
+   ==========================  =========================================
+   Step                        Cycle
+   ==========================  =========================================
+   Key register, root read     t + 1
+   Trie level k RAM access     t + 2 + 3k
+   Route result RAM access     t + 2 + 3 * TRIE_LEVELS
+   ACL level k RAM access      t + 2 + 3k
+   Slot RAM access             t + TRIE_STAGES - 1
+   Join, FIFO write            t + 2 + TRIE_STAGES
+   m_result_valid              t + LATENCY
+   ==========================  =========================================
+
+Each trie level takes three cycles: the node read, then the bitmap selects and
+population counts, then the base adds and the range checks that form the next
+address. Each ACL level also takes three: the node read, the cut field select,
+and the child add with its range check. The rule compare takes three: the slot
+read, the field compares, and the priority select.
+
+2.2 Walk state
+--------------
+
+A lookup in the route walk carries its tag, update sequence, walk key, best
+match (valid, result address and length), next node address and a flag that
+says whether the walk still reads. A lookup in the ACL walk carries its ACL
+key, root bank, default action, next node address, the same flag and, once it
+reaches a leaf, its bucket. An error clears the walk's read flag and records
+its kind, level and address. A slot whose walk has ended passes the remaining
+stages without a RAM access.
+
+A bubble carries its operation, RAM number, address and data. Its data rides
+in the walk state fields, which a bubble does not use. The route walk carries
+the 222 low bits of the data, and the ACL walk all 438. At the stage that owns
+its RAM, a WRITE writes the word and a READ reads it and reports the word to
+rp_lkp_upd one cycle after the RAM access.
+
+2.3 Rate and latency
+--------------------
+
+With no command waiting, a key can be accepted every cycle. Commands take the
+head slots that keys leave free, and a command that has let 15 keys pass in a
+row takes the next slot by force, so keys keep at least 15 of every 16 slots.
+Results reach the result FIFO in key order after a fixed TRIE_STAGES + 2 cycles
+from acceptance, whatever the family and the depth of either walk. The FIFO
+holds FIFO_DEPTH results, one for each credit, so it never overflows, and a
+credit comes back two cycles after its result leaves. With ``m_result_ready``
+held high a credit is out for LATENCY + 2 cycles, below FIFO_DEPTH, so keys are
+never held back by credits.
+
+3 Units
+=======
+
+3.1 Head
+--------
+
+The head holds the key register, the root table and the arbiter. The key
+register takes an accepted key, or the bubble of the command at the head of
+the queue when no key is accepted. For an IPv4 key it clears bits 127:32 of
+both addresses. The arbiter counts the keys that took the slot while a command
+waited. At FORCE_WAIT - 1 it drives ``s_key_ready`` low for one cycle and the
+command launches. ``s_key_ready`` is formed from that count and the credit
+count only, never from ``s_key_valid``.
+
+The update sequence counts launches. A key is stamped with its value in the
+cycle it is accepted. The root table has two banks of flops and an active-bank
+bit. A key in the key register reads its route root (index ``family * VRFS +
+vrf``) and its family's ACL root from the active bank. A COMMIT in the key
+register flips the active bank and copies the new active bank into the standby
+bank at the same clock edge. Root writes from the register block go to the
+standby bank. The head drives ``root_ready`` from a flop, low from the cycle
+after a COMMIT enters the queue until the cycle after its flip, so no root
+access meets the copy.
+
+3.2 Route walk
+--------------
+
+Level k holds one RAM of TRIE_DEPTHS[k] words. In its first cycle a lookup
+that still reads and whose address is in range reads the node. In the second,
+the six key bits select the internal bitmap indexes and the child bit, and
+the masked population counts are formed. In the third, the counts are added to
+the bases, the best match is replaced where the node matched, and the child
+address is checked against the next level's size. A child found at the
+family's last level, or at level TRIE_LEVELS - 1, ends the walk with error
+kind 1. After the last level the best match, if any, is checked against
+RESULT_DEPTH and read from the result RAM, and the route result is formed.
+
+3.3 ACL walk
+------------
+
+Level k holds one RAM of ACL_DEPTHS[k] words, read by a lookup whose walk
+still reads. The cut field is selected from the ACL key by OFFSET and WIDTH,
+and the child address is ADDR plus the field, checked against the next level's
+size. A leaf ends the walk with its bucket or with none. After the last level
+a delay line of ``TRIE_STAGES - ACL_STAGES - 3`` stages (8 by default) brings
+the slot to the rule compare in step with the route walk.
+
+3.4 Rule compare
+----------------
+
+The four slot RAMs are read at the bucket address, checked against BUCKETS, in
+one cycle. Every slot is compared with the key in parallel, and a slot counts
+only if it is live in the lookup's bank. The winner is the lowest priority
+value, then the lowest rule ID, found by a two-level compare tree. A miss
+takes the default action that the lookup carried from its root.
+
+3.5 Command path
+----------------
+
+rp_lkp_upd keeps the staging buffer and a queue of QUEUE_DEPTH commands, each
+with its operation, RAM, address and a copy of the staging buffer. The queue
+head is offered to the arbiter, and an entry frees when its bubble launches.
+Read data from the three walk units is captured into RDATA, and completed
+commands are counted from the join's report. The register block checks a
+command's RAM and address against the build before it queues it.
+
+3.6 Join
+--------
+
+rp_lkp_out joins the two halves of a slot. A lookup with an error on either
+side is given misses and the default action (interface section 5.3). The
+result goes into a FIFO of FIFO_DEPTH entries in flops, whose output drives
+``m_result``. A bubble at the join is reported as completed and does not enter
+the FIFO. Every pop is returned to the head as a credit through a flop.
+
+4 Internal Channels
+===================
+
+The units exchange the channels below. Every channel drives its signals from
+flops of the sending unit, except the command handshake, in which the launch
+is formed in the cycle of the head slot.
+
+.. table:: Internal channels
+
+   ====================  ===============  ===============  ===========================================
+   Channel               From             To               Contents
+   ====================  ===============  ===============  ===========================================
+   cmd                   rp_lkp_upd       rp_lkp_head      Queue head command and data, with launch
+                                                           back in the same cycle
+   commit_queued         rp_lkp_upd       head, csr        A COMMIT is in the queue
+   trie slot             rp_lkp_head      rp_lkp_trie      Lookup (tag, seq, family, destination,
+                                                           route root) or bubble
+   acl slot              rp_lkp_head      rp_lkp_acl       Lookup (ACL key, bank, ACL root, default
+                                                           action) or bubble
+   bucket                rp_lkp_acl       rp_lkp_rule      Lookup with bucket or none, error, or bubble
+   route                 rp_lkp_trie      rp_lkp_out       Route result, tag, seq, error, or bubble
+   acl                   rp_lkp_rule      rp_lkp_out       ACL result, error, or bubble
+   read data             trie, acl, rule  rp_lkp_upd       Word of a READ, one cycle after its access
+   credit_return         rp_lkp_out       rp_lkp_head      One result left on m_result
+   cmd_done              rp_lkp_out       rp_lkp_upd       One bubble left the pipeline
+   stage and push        rp_lkp_csr       rp_lkp_upd       Staging writes, command push with ready
+   root access           rp_lkp_csr       rp_lkp_head      Standby bank read and write, root_ready
+   events                head, out        rp_lkp_csr       Lookup, command, commit, result, route miss,
+                                                           ACL hit, error with its capture fields
+   status                head, upd        rp_lkp_csr       Active bank, update sequence, queue count,
+                                                           completed count
+   ====================  ===============  ===============  ===========================================
+
+The signal names and widths of each channel are those of the wires in
+``rtl/rp_lkp.v``. An error info field is ``{kind[1:0], level[3:0],
+address[15:0]}``.
+
+5 Table Updates
+===============
+
+5.1 Route changes
+-----------------
+
+A route change is made by copy-on-write. Software writes the new words into
+free words that no lookup can reach: a new result array for a node whose
+prefixes change, new child arrays and nodes below it, bottom up. It then makes
+them reachable with one switching write, an in-place WRITE of the lowest node
+whose word changes, or a COMMIT for a new level 0 node or a changed /0 prefix
+of a root. Adding or removing one prefix changes one node's bitmap and one of
+its bases, so every route change needs exactly one switching write. The words
+that the switch left unreachable are free again for any later command.
+
+5.2 ACL changes
+---------------
+
+An ACL change is staged and made visible by a COMMIT. A new or changed rule is
+written into each of its slots with only the standby bank's live bit set, a
+deleted rule keeps only the active bank's bit, and new tree nodes hang from the
+standby ACL root. The COMMIT makes the whole change visible at once. Software
+then rewrites the touched slots with both live bits, or clears them, before it
+stages the next change. A rule copied into many buckets takes one staging load
+and one CMD write per bucket.
+
+5.3 Limits
+----------
+
+IPv6 prefixes longer than /64 are host entries of an exact-match table outside
+this block, and software refuses them. An IPv4 prefix ends by level 5 and an
+IPv6 prefix by level 10. A bucket holds four rules, so the tree builder must
+cut until no leaf needs more.
+
+6 Capacity Study
+================
+
+The default RAM sizes come from building the default tables with the table
+manager of the testbench from the generators below. The manager places every
+prefix and rule, allocates words per RAM and reports the words used.
+
+6.1 Generators
+--------------
+
+The route and ACL generators are defined by the testbench's table manager
+with their settings stated here. Results of the study, the words used per RAM
+and the sizes chosen with room for copy-on-write, are given in section 6.2.
+
+6.2 Results
+-----------
+
+The study is run by ``make lkp-capacity``.
+
+7 Reset and Power
+=================
+
+Reset is synchronous and reaches every control flop of the pipeline, the
+arbiter, the credit count, the command queue, the FIFO pointers, the counters,
+the error capture, the update sequence and both root banks. The walk state of
+an empty slot, the staging buffer and RAM contents are not reset. Every root is
+invalid after reset, and a lookup with an invalid root reads no RAM.
+
+Every register holds unless enabled. A RAM is enabled only for a lookup that
+reads it or a bubble that accesses it. A slot with nothing in it enables
+nothing, so within LATENCY cycles of the last key or command no RAM is enabled.

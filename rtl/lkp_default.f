@@ -1,0 +1,1 @@
+-F rtl/rp_lkp.f
