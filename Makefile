@@ -10,6 +10,16 @@ include tools/tools.mk
 BUILD_DIR      := build
 BUILDS         := build_a build_b build_formal
 TOP            := rp_tm
+
+# Lookup block: top, builds and test list
+LKP_TOP        := rp_lkp
+LKP_BUILDS     := lkp_default
+LKP_TESTS      := dv/lkp/tests.txt
+LKP_UNITS      := rp_lkp_head rp_lkp_trie rp_lkp_acl rp_lkp_rule rp_lkp_upd rp_lkp_out rp_lkp_csr
+
+# TOP:BUILD pairs checked by lint and elab, and the test lists of make test
+LINT_PAIRS     ?= $(addprefix $(TOP):,$(BUILDS)) $(addprefix $(LKP_TOP):,$(LKP_BUILDS))
+TEST_LISTS     ?= dv/tests.txt $(LKP_TESTS)
 MODELS         := dv/models/models.f
 JOBS           ?= $(shell nproc)
 UNITS          ?=
@@ -60,6 +70,7 @@ run_setup = case $(1) in \
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
+.PHONY: lkp-lint lkp-test lkp-test-verilator lkp-elab lkp-synth lkp-synth-units lkp-capacity
 .PHONY: lint format-check format test test-verilator coverage mutants tb-verilator formal elab synth \
         synth-units pnr equiv gls check-tools clean
 
@@ -69,11 +80,12 @@ check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
 lint:
 	@mkdir -p $(BUILD_DIR)/lint
 	@status=0; \
-	for build in $(BUILDS); do \
+	for pair in $(LINT_PAIRS); do \
+	  top=$${pair%%:*}; build=$${pair#*:}; \
 	  $(call check,lint verilator $$build,$(BUILD_DIR)/lint/verilator_$$build.log,\
-	    $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f rtl/$$build.f -F $(MODELS)); \
+	    $(VERILATOR) --lint-only -Wall --top-module $$top -f rtl/$$build.f -F $(MODELS)); \
 	  $(call check,lint slang $$build,$(BUILD_DIR)/lint/slang_$$build.log,\
-	    $(SLANG) --top $(TOP) -f rtl/$$build.f -F $(MODELS)); \
+	    $(SLANG) --top $$top -f rtl/$$build.f -F $(MODELS)); \
 	done; \
 	$(call check,lint format,$(BUILD_DIR)/lint/format.log,$(MAKE) -s format-check); \
 	$(call check,lint verible,$(BUILD_DIR)/lint/verible.log,\
@@ -93,10 +105,16 @@ format:
 # ============================================================================
 # Tests
 # ============================================================================
+# Each list's known issues sit beside it in known_issues.txt.
 test:
-	@mkdir -p $(BUILD_DIR)/tests
-	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
-	  --tests dv/tests.txt --known dv/known_issues.txt --logs $(BUILD_DIR)/tests --jobs $(JOBS)
+	@status=0; \
+	for list in $(TEST_LISTS); do \
+	  logs=$(BUILD_DIR)/tests/$$(basename $$(dirname $$list)); mkdir -p $$logs; \
+	  $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
+	    --tests $$list --known $$(dirname $$list)/known_issues.txt --logs $$logs \
+	    --jobs $(JOBS) || status=1; \
+	done; \
+	exit $$status
 
 # Every test of the list under Verilator, for coverage (VERILATOR_FLAGS)
 test-verilator:
@@ -149,8 +167,9 @@ formal:
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@status=0; \
-	for build in $(BUILDS); do \
-	  $(call check,elab $$build,$(BUILD_DIR)/elab/$$build.log,$(call elab_command,$(TOP),rtl/$$build.f)); \
+	for pair in $(LINT_PAIRS); do \
+	  top=$${pair%%:*}; build=$${pair#*:}; \
+	  $(call check,elab $$build,$(BUILD_DIR)/elab/$$build.log,$(call elab_command,$$top,rtl/$$build.f)); \
 	done; \
 	exit $$status
 
@@ -166,7 +185,8 @@ synth:
 	exit $$status
 
 # Each unit alone with build A parameters (UNITS, or every unit)
-SYNTH_UNITS     = rp_admit rp_bufmgr rp_qmgr rp_deq rp_sched rp_pfcwd rp_csr rp_mcast
+SYNTH_UNITS    ?= rp_admit rp_bufmgr rp_qmgr rp_deq rp_sched rp_pfcwd rp_csr rp_mcast
+UNIT_LIST      ?= rtl/build_a.f
 
 synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
@@ -174,7 +194,7 @@ synth-units:
 	for unit in $(or $(UNITS),$(SYNTH_UNITS)); do \
 	  mkdir -p $(BUILD_DIR)/synth/$$unit; \
 	  $(call check,synth $$unit,$(BUILD_DIR)/synth/$$unit/synth.log,\
-	    $(call synth_command,$$unit,rtl/build_a.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$unit,$(SLOW_LIBS) $(MACRO_LIBS))); \
+	    $(call synth_command,$$unit,$(UNIT_LIST),syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$unit,$(SLOW_LIBS) $(MACRO_LIBS))); \
 	  test -f $(BUILD_DIR)/synth/$$unit/summary.txt && cat $(BUILD_DIR)/synth/$$unit/summary.txt; \
 	done; \
 	exit $$status
@@ -234,6 +254,39 @@ gls:
 	  { echo "no module rp_tm in $(GLS_NETLIST)"; exit 1; }
 	@$(PYTHON) dv/run_tests.py --sim '$(GLS_RUN)' --tests dv/gls/tests.txt \
 	  --known dv/known_issues.txt --logs $(BUILD_DIR)/gls/tests --jobs 2 --timeout $(GLS_TIMEOUT)
+
+# ============================================================================
+# Lookup block alone
+# ============================================================================
+lkp-lint:
+	@$(MAKE) --no-print-directory lint LINT_PAIRS='$(addprefix $(LKP_TOP):,$(LKP_BUILDS))'
+
+lkp-elab:
+	@$(MAKE) --no-print-directory elab LINT_PAIRS='$(addprefix $(LKP_TOP):,$(LKP_BUILDS))'
+
+lkp-test:
+	@$(MAKE) --no-print-directory test TEST_LISTS=$(LKP_TESTS)
+
+# Every test of the lookup list under Verilator
+lkp-test-verilator:
+	@mkdir -p $(BUILD_DIR)/tests-verilator/lkp
+	@$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-all \
+	  --verilator-flags '$(VERILATOR_FLAGS)' --tests $(LKP_TESTS) \
+	  --known dv/lkp/known_issues.txt --logs $(BUILD_DIR)/tests-verilator/lkp --jobs $(JOBS)
+
+lkp-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
+	@status=0; \
+	for build in $(LKP_BUILDS); do \
+	  mkdir -p $(BUILD_DIR)/synth/$$build; \
+	  $(call check,synth $$build,$(BUILD_DIR)/synth/$$build/synth.log,\
+	    $(call synth_command,$(LKP_TOP),rtl/$$build.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$build,$(SLOW_LIBS) $(MACRO_LIBS))); \
+	  test -f $(BUILD_DIR)/synth/$$build/summary.txt && cat $(BUILD_DIR)/synth/$$build/summary.txt; \
+	done; \
+	exit $$status
+
+lkp-synth-units:
+	@$(MAKE) --no-print-directory synth-units SYNTH_UNITS='$(LKP_UNITS)' UNIT_LIST=rtl/lkp_default.f
 
 # ============================================================================
 # Housekeeping

@@ -1,5 +1,5 @@
 # ============================================================================
-# rp_tm.sdc : clock and port timing for rp_tm
+# rp_tm.sdc : clock and port timing of every block
 # ============================================================================
 # Times are in picoseconds, the unit of the ASAP7 cell libraries.
 
