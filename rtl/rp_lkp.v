@@ -157,6 +157,7 @@ module rp_lkp #(
   wire                             rule_hit;
   wire [       `RP_LKP_RULE_W-1:0] rule_id;
   wire [     `RP_LKP_ACTION_W-1:0] rule_action;
+  wire [     `RP_LKP_ACTION_W-1:0] rule_default;
   wire                             rule_error;
   wire [        `RP_LKP_ERR_W-1:0] rule_error_info;
 
@@ -376,6 +377,7 @@ module rp_lkp #(
       .m_hit       (rule_hit),
       .m_rule      (rule_id),
       .m_action    (rule_action),
+      .m_default   (rule_default),
       .m_error     (rule_error),
       .m_error_info(rule_error_info),
       .read_valid  (rule_read_valid),
@@ -405,6 +407,7 @@ module rp_lkp #(
       .s_acl_hit          (rule_hit),
       .s_acl_rule         (rule_id),
       .s_acl_action       (rule_action),
+      .s_acl_default      (rule_default),
       .s_acl_error        (rule_error),
       .s_acl_error_info   (rule_error_info),
       .m_result_valid     (m_result_valid),
