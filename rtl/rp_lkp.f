@@ -1,6 +1,8 @@
 +incdir+.
 rp_ram_sp.v
 rp_lkp_head.v
+rp_lkp_popcount.v
+rp_lkp_trie_level.v
 rp_lkp_trie.v
 rp_lkp_acl_level.v
 rp_lkp_acl.v
