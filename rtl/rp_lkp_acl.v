@@ -93,6 +93,8 @@ module rp_lkp_acl #(
   // ==========================================================================
   // Tree levels
   // ==========================================================================
+  wire [       ACL_LEVELS-1:0] ram_enable;
+  wire [       ACL_LEVELS-1:0] ram_write;
   wire [       ACL_LEVELS-1:0] level_read_start;
   wire [ACL_LEVELS*NODE_W-1:0] level_read_data;
 
@@ -132,6 +134,8 @@ module rp_lkp_acl #(
           .m_hit       (state_hit[k+1]),
           .m_error     (state_error[k+1]),
           .m_error_info(state_error_info[(k+1)*ERR_W+:ERR_W]),
+          .ram_enable  (ram_enable[k]),
+          .ram_write   (ram_write[k]),
           .read_start  (level_read_start[k]),
           .read_data   (level_read_data[k*NODE_W+:NODE_W])
       );
@@ -237,8 +241,9 @@ module rp_lkp_acl #(
   // Unused
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  // The walk flag is always clear past the last level.
-  wire unused_read = ^state_read[STATES-1:ACL_LEVELS];
+  // The walk flag is always clear past the last level. The RAM enables are
+  // gathered for the checkers.
+  wire unused_read = ^{state_read[STATES-1:ACL_LEVELS], ram_enable, ram_write};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -35,6 +35,9 @@ module rp_lkp_acl_level #(
     output wire                       m_hit,
     output wire                       m_error,
     output wire [  `RP_LKP_ERR_W-1:0] m_error_info,
+    // RAM access
+    output wire                       ram_enable,
+    output wire                       ram_write,
     // Bubble read of this level's RAM
     output wire                       read_start,
     output wire [`RP_LKP_ANODE_W-1:0] read_data
@@ -90,6 +93,8 @@ module rp_lkp_acl_level #(
       .rdata(node)
   );
 
+  assign ram_enable = ram_ce;
+  assign ram_write  = bubble_write;
   assign read_start = bubble_read;
   assign read_data  = node;
 

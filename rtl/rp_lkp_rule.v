@@ -56,32 +56,36 @@ module rp_lkp_rule #(
   // ==========================================================================
   // Slot access
   // ==========================================================================
-  wire bucket_in_range = ({1'b0, s_bucket} < BUCKET_LIMIT);
-  wire bucket_lookup = s_valid & ~s_cmd & s_hit & ~s_error;
-  wire slot_read = bucket_lookup & bucket_in_range;
-  wire bucket_error = bucket_lookup & ~bucket_in_range;
+  wire                    bucket_in_range = ({1'b0, s_bucket} < BUCKET_LIMIT);
+  wire                    bucket_lookup = s_valid & ~s_cmd & s_hit & ~s_error;
+  wire                    slot_read = bucket_lookup & bucket_in_range;
+  wire                    bucket_error = bucket_lookup & ~bucket_in_range;
 
-  wire bubble = s_valid & s_cmd & (s_ram[`RP_LKP_RAM_W-1:2] == SLOT_GROUP);
-  wire bubble_write = bubble & (s_op == `RP_LKP_OP_WRITE);
-  wire bubble_read = bubble & (s_op == `RP_LKP_OP_READ);
-  wire [1:0] bubble_slot = s_ram[1:0];
+  wire                    bubble = s_valid & s_cmd & (s_ram[`RP_LKP_RAM_W-1:2] == SLOT_GROUP);
+  wire                    bubble_write = bubble & (s_op == `RP_LKP_OP_WRITE);
+  wire                    bubble_read = bubble & (s_op == `RP_LKP_OP_READ);
+  wire [             1:0] bubble_slot = s_ram[1:0];
 
-  wire [BUCKET_W-1:0] ram_addr = s_cmd ? s_addr[BUCKET_W-1:0] : s_bucket[BUCKET_W-1:0];
+  wire [    BUCKET_W-1:0] ram_addr = s_cmd ? s_addr[BUCKET_W-1:0] : s_bucket[BUCKET_W-1:0];
   wire [SLOTS*SLOT_W-1:0] slot_word;
+  wire [       SLOTS-1:0] slot_enable;
+  wire [       SLOTS-1:0] slot_write;
 
   genvar i;
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
       wire bubble_here = (bubble_slot == i);
-      wire slot_ce = slot_read | ((bubble_write | bubble_read) & bubble_here);
+
+      assign slot_enable[i] = slot_read | ((bubble_write | bubble_read) & bubble_here);
+      assign slot_write[i]  = bubble_write & bubble_here;
 
       rp_ram_sp #(
           .DEPTH(BUCKETS),
           .WIDTH(SLOT_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (slot_ce),
-          .we   (bubble_write & bubble_here),
+          .ce   (slot_enable[i]),
+          .we   (slot_write[i]),
           .addr (ram_addr),
           .wdata(s_data),
           .rdata(slot_word[i*SLOT_W+:SLOT_W])
