@@ -230,6 +230,39 @@ The signal names and widths of each channel are those of the wires in
 ``rtl/rp_lkp.v``. An error info field is ``{kind[1:0], level[3:0],
 address[15:0]}``.
 
+On the trie slot and the ACL slot, valid is high for a key or a bubble and
+cmd is high for a bubble only. A slot field that the slot does not use has no
+defined value. The head's lookup, command and commit events are high in the
+key register cycle of the slot. The route miss, ACL hit and error events count
+only in a cycle with ``evt_result`` high.
+
+The register block performs an APB access in its first access cycle that does
+not wait. It drives the staging write, the command push and the root write
+from flops in the next cycle, and keeps the accessed word address until the
+next setup phase, so ``reg_index`` and ``root_sel`` name the accessed register
+in both cycles. Counter clears and the ERR_INFO clear take effect at the edge
+that ends the access cycle. The root register number on ``root_sel`` is
+``(offset - 0x100) / 4``, mapped as below. Other numbers name no entry, read 0
+and write nothing.
+
+.. table:: Root register numbers
+
+   =======================  ==============  ====================
+   root_sel                 Register        Entry
+   =======================  ==============  ====================
+   0 to 2 * VRFS - 1        RT_NODE[r]      r = root_sel
+   32 to 32 + 2 * VRFS - 1  RT_DEF[r]       r = root_sel - 32
+   64, 65                   ACL_NODE[f]     f = root_sel - 64
+   66, 67                   ACL_DEF[f]      f = root_sel - 66
+   =======================  ==============  ====================
+
+The head drives ``root_ready`` low in every cycle that follows a cycle with
+``commit_queued`` high. A COMMIT launched in cycle t flips the banks at the
+edge that ends cycle t + 1, and ``root_ready`` is high again from cycle t + 2
+unless another COMMIT is queued. STATUS bit 1 reads ``commit_queued`` or not
+``root_ready``, so a STATUS read that finds it low also finds the new active
+bank in bit 0.
+
 5 Table Updates
 ===============
 
