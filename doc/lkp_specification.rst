@@ -184,6 +184,11 @@ Read data from the three walk units is captured into RDATA, and completed
 commands are counted from the join's report. The register block checks a
 command's RAM and address against the build before it queues it.
 
+The queue's ``push_ready`` and ``cmd_valid`` come from flops. A CMD write that
+finds the queue full is therefore performed in the cycle after the launch that
+frees an entry, and completes one cycle later. A command pushed at the end of
+cycle p can launch from cycle p + 1.
+
 3.6 Join
 --------
 
@@ -234,7 +239,9 @@ On the trie slot and the ACL slot, valid is high for a key or a bubble and
 cmd is high for a bubble only. A slot field that the slot does not use has no
 defined value. The head's lookup, command and commit events are high in the
 key register cycle of the slot. The route miss, ACL hit and error events count
-only in a cycle with ``evt_result`` high.
+only in a cycle with ``evt_result`` high. A counter takes an event at the edge
+that ends the event's cycle, so a key accepted in cycle t is included in a
+LOOKUPS read performed from cycle t + 2.
 
 The register block performs an APB access in its first access cycle that does
 not wait. It drives the staging write, the command push and the root write
