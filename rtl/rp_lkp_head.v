@@ -96,9 +96,7 @@ module rp_lkp_head #(
   localparam SEL_RT_DEF   = 32;
   localparam SEL_ACL_NODE = 64;
   localparam SEL_ACL_DEF  = 66;
-  // verilog_format: on
 
-  // verilog_format: off
   localparam [31:0] CREDIT_FULL = CREDITS;
   localparam [31:0] WAIT_LAST   = FORCE_WAIT - 1;
   // verilog_format: on
@@ -143,14 +141,14 @@ module rp_lkp_head #(
   // ==========================================================================
   // Head-slot arbiter
   // ==========================================================================
-  reg  [CREDIT_W-1:0] credit_reg;
-  reg                 credit_ok_reg;
-  reg  [  WAIT_W-1:0] wait_reg;
-  reg  [         7:0] seq_reg;
-  wire                force_slot;
-  wire                key_accept;
-  wire                launch;
-  reg  [CREDIT_W-1:0] credit_next;
+  reg  [     CREDIT_W-1:0] credit_reg;
+  reg                      credit_ok_reg;
+  reg  [       WAIT_W-1:0] wait_reg;
+  reg  [`RP_LKP_SEQ_W-1:0] seq_reg;
+  wire                     force_slot;
+  wire                     key_accept;
+  wire                     launch;
+  reg  [     CREDIT_W-1:0] credit_next;
 
   // A forced slot is known from flops, so s_key_ready never looks at s_key_valid
   assign force_slot = cmd_valid & (wait_reg == WAIT_LAST[WAIT_W-1:0]);
@@ -184,8 +182,8 @@ module rp_lkp_head #(
 
   // Update sequence
   always @(posedge clk) begin
-    if (!rst_n) seq_reg <= 8'd0;
-    else if (launch) seq_reg <= seq_reg + 8'd1;
+    if (!rst_n) seq_reg <= {`RP_LKP_SEQ_W{1'b0}};
+    else if (launch) seq_reg <= seq_reg + 1'b1;
   end
 
   assign update_seq = seq_reg;
