@@ -402,7 +402,7 @@ module rp_lkp_csr #(
   wire              commit_pending;
   reg  [DATA_W-1:0] count_read;
 
-  // root_ready stays low until the cycle after the flip
+  // Pending until the cycle after the flip
   assign commit_pending = commit_queued | ~root_ready;
 
   always @* begin

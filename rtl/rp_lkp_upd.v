@@ -66,7 +66,7 @@ module rp_lkp_upd #(
   reg [STAGE_W-1:0] stage_reg;
   reg [WORD_W-1:0] stage_read;
 
-  // Not reset, software reloads it after a reset when it needs to
+  // Kept through reset
   always @(posedge clk) begin
     for (word = 0; word < WORDS; word = word + 1) begin
       if (stage_we && reg_index == word[3:0]) begin
@@ -182,7 +182,7 @@ module rp_lkp_upd #(
   reg [STAGE_W-1:0] rdata_reg;
   reg [ WORD_W-1:0] rdata_read;
 
-  // Only one READ reaches its RAM in a cycle, so the order below never matters
+  // One READ at a time reaches its RAM
   always @(posedge clk) begin
     if (trie_read_valid) rdata_reg <= {{(STAGE_W - `RP_LKP_TNODE_W) {1'b0}}, trie_read_data};
     else if (acl_read_valid) rdata_reg <= {{(STAGE_W - `RP_LKP_ANODE_W) {1'b0}}, acl_read_data};
