@@ -56,10 +56,11 @@ module rp_lkp_trie_level #(
   localparam STRIDE      = `RP_LKP_STRIDE;
   localparam IBM_W       = `RP_LKP_TN_IBM_W;
   localparam EBM_W       = `RP_LKP_TN_EBM_W;
-  localparam INDEX_W     = $clog2(IBM_W);
   localparam ICOUNT_W    = $clog2(IBM_W + 1);
   localparam ECOUNT_W    = $clog2(EBM_W + 1);
   localparam BEST_W      = `RP_LKP_TADDR_W + 1;
+  localparam PART_W      = STRIDE * (STRIDE + 3) / 2;
+  localparam FULL_W      = (STRIDE - 1) * (STRIDE + 2) / 2;
   localparam KEY_MSB     = `RP_LKP_WALK_W - 1 - STRIDE * LEVEL;
   localparam FAMILY_BIT  = `RP_LKP_WALK_W;
   localparam [7:0]  LEN_BASE   = STRIDE * LEVEL;
@@ -137,56 +138,50 @@ module rp_lkp_trie_level #(
   // Stage 2: bit selects and population counts
   // ==========================================================================
   wire [STRIDE-1:0] chunk = fetch_lane_reg[KEY_MSB-:STRIDE];
-  wire [IBM_W-1:0] ibm = node[`RP_LKP_TN_IBM_LSB+:IBM_W];
-  wire [EBM_W-1:0] ebm = node[`RP_LKP_TN_EBM_LSB+:EBM_W];
+  wire [ IBM_W-1:0] ibm = node[`RP_LKP_TN_IBM_LSB+:IBM_W];
+  wire [ EBM_W-1:0] ebm = node[`RP_LKP_TN_EBM_LSB+:EBM_W];
 
-  // Bitmap index of each length l and the bits below it
+  // Per length l, its group of the internal bitmap: the bit on the key's
+  // path, the bits below that one, and the whole group for the longer lengths
   wire [STRIDE-1:0] length_hit;
-  wire [STRIDE*IBM_W-1:0] below_index;
+  wire [PART_W-1:0] part_count;
+  wire [FULL_W-1:0] full_count;
 
   genvar l;
   generate
     for (l = 1; l <= STRIDE; l = l + 1) begin : g_length
-      localparam [INDEX_W-1:0] GROUP_BASE = (1 << l) - 2;
-      wire [INDEX_W-1:0] index = GROUP_BASE + {{(INDEX_W - STRIDE) {1'b0}}, chunk >> (STRIDE - l)};
+      localparam GROUP_LSB = (1 << l) - 2;
+      localparam GROUP_W = 1 << l;
+      localparam COUNT_W = l + 1;
+      localparam OFFSET = (l - 1) * (l + 2) / 2;
 
-      assign length_hit[l-1] = ibm[index];
+      wire [GROUP_W-1:0] group = ibm[GROUP_LSB+:GROUP_W];
+      wire [      l-1:0] position = chunk[STRIDE-1-:l];
 
-      assign below_index[(l-1)*IBM_W+:IBM_W] = ~({IBM_W{1'b1}} << index);
+      assign length_hit[l-1] = group[position];
+
+      rp_lkp_popcount #(
+          .WIDTH  (GROUP_W),
+          .COUNT_W(COUNT_W)
+      ) u_part (
+          .bits (group & ~({GROUP_W{1'b1}} << position)),
+          .count(part_count[OFFSET+:COUNT_W])
+      );
+
+      if (l < STRIDE) begin : g_full
+        rp_lkp_popcount #(
+            .WIDTH  (GROUP_W),
+            .COUNT_W(COUNT_W)
+        ) u_full (
+            .bits (group),
+            .count(full_count[OFFSET+:COUNT_W])
+        );
+      end
     end
   endgenerate
 
-  // Longest length whose bit is set
-  reg                 prefix_match;
-  reg     [      2:0] prefix_length;
-  reg     [IBM_W-1:0] prefix_mask;
-  integer             length;
-
-  always @(*) begin
-    prefix_match  = 1'b0;
-    prefix_length = 3'd0;
-    prefix_mask   = {IBM_W{1'b0}};
-    for (length = 1; length <= STRIDE; length = length + 1) begin
-      if (length_hit[length-1]) begin
-        prefix_match  = 1'b1;
-        prefix_length = length[2:0];
-        prefix_mask   = below_index[(length-1)*IBM_W+:IBM_W];
-      end
-    end
-  end
-
   wire [   EBM_W-1:0] below_chunk = ~({EBM_W{1'b1}} << chunk);
-
-  wire [ICOUNT_W-1:0] prefix_count;
   wire [ECOUNT_W-1:0] child_count;
-
-  rp_lkp_popcount #(
-      .WIDTH  (IBM_W),
-      .COUNT_W(ICOUNT_W)
-  ) u_prefix_count (
-      .bits (ibm & prefix_mask),
-      .count(prefix_count)
-  );
 
   rp_lkp_popcount #(
       .WIDTH  (EBM_W),
@@ -207,9 +202,9 @@ module rp_lkp_trie_level #(
   reg [ `RP_LKP_PLEN_W-1:0] count_best_len_reg;
   reg                       count_error_reg;
   reg [  `RP_LKP_ERR_W-1:0] count_error_info_reg;
-  reg                       count_match_reg;
-  reg [                2:0] count_length_reg;
-  reg [       ICOUNT_W-1:0] count_prefix_reg;
+  reg [         STRIDE-1:0] count_hit_reg;
+  reg [         PART_W-1:0] count_part_reg;
+  reg [         FULL_W-1:0] count_full_reg;
   reg                       count_child_reg;
   reg [       ECOUNT_W-1:0] count_child_index_reg;
   reg [`RP_LKP_TADDR_W-1:0] count_rbase_reg;
@@ -235,9 +230,9 @@ module rp_lkp_trie_level #(
       count_best_len_reg    <= fetch_best_len_reg;
       count_error_reg       <= fetch_error_reg;
       count_error_info_reg  <= fetch_error_info_reg;
-      count_match_reg       <= fetch_reads_reg & prefix_match;
-      count_length_reg      <= prefix_length;
-      count_prefix_reg      <= prefix_count;
+      count_hit_reg         <= {STRIDE{fetch_reads_reg}} & length_hit;
+      count_part_reg        <= part_count;
+      count_full_reg        <= full_count;
       count_child_reg       <= fetch_reads_reg & ebm[chunk];
       count_child_index_reg <= child_count;
       count_rbase_reg       <= node[`RP_LKP_TN_RBASE_LSB+:`RP_LKP_TADDR_W];
@@ -248,14 +243,63 @@ module rp_lkp_trie_level #(
   // ==========================================================================
   // Stage 3: base adds and next address
   // ==========================================================================
+  // Counts of each length widened to one size
+  wire [STRIDE*ICOUNT_W-1:0] part_slot;
+  wire [STRIDE*ICOUNT_W-1:0] full_slot;
+
+  generate
+    for (l = 1; l <= STRIDE; l = l + 1) begin : g_slot
+      localparam COUNT_W = l + 1;
+      localparam OFFSET = (l - 1) * (l + 2) / 2;
+
+      assign part_slot[(l-1)*ICOUNT_W+:ICOUNT_W] = {
+        {(ICOUNT_W - COUNT_W) {1'b0}}, count_part_reg[OFFSET+:COUNT_W]
+      };
+
+      if (l < STRIDE) begin : g_full
+        assign full_slot[(l-1)*ICOUNT_W+:ICOUNT_W] = {
+          {(ICOUNT_W - COUNT_W) {1'b0}}, count_full_reg[OFFSET+:COUNT_W]
+        };
+      end else begin : g_none
+        assign full_slot[(l-1)*ICOUNT_W+:ICOUNT_W] = {ICOUNT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Longest length whose bit is set, and the prefix bits below its index
+  reg                    match;
+  reg     [         2:0] match_length;
+  reg     [ICOUNT_W-1:0] match_part;
+  reg     [ICOUNT_W-1:0] match_below;
+  reg     [ICOUNT_W-1:0] group_below;
+  integer                length;
+
+  always @(*) begin
+    match        = 1'b0;
+    match_length = 3'd0;
+    match_part   = {ICOUNT_W{1'b0}};
+    match_below  = {ICOUNT_W{1'b0}};
+    group_below  = {ICOUNT_W{1'b0}};
+    for (length = 1; length <= STRIDE; length = length + 1) begin
+      if (count_hit_reg[length-1]) begin
+        match        = 1'b1;
+        match_length = length[2:0];
+        match_part   = part_slot[(length-1)*ICOUNT_W+:ICOUNT_W];
+        match_below  = group_below;
+      end
+      group_below = group_below + full_slot[(length-1)*ICOUNT_W+:ICOUNT_W];
+    end
+  end
+
   wire [BEST_W-1:0] result_addr =
-      {1'b0, count_rbase_reg} + {{(BEST_W - ICOUNT_W) {1'b0}}, count_prefix_reg};
+      {1'b0, count_rbase_reg} + {{(BEST_W - ICOUNT_W) {1'b0}}, match_below} +
+      {{(BEST_W - ICOUNT_W) {1'b0}}, match_part};
   wire [BEST_W-1:0] child_addr =
       {1'b0, count_cbase_reg} + {{(BEST_W - ECOUNT_W) {1'b0}}, count_child_index_reg};
 
   wire family_v6 = count_lane_reg[FAMILY_BIT] == `RP_LKP_FAMILY_IPV6;
   wire last_level = (LEVEL >= V6_LAST) | (~family_v6 & (LEVEL >= V4_LAST));
-  wire [`RP_LKP_PLEN_W-1:0] match_len = LEN_BASE + {5'd0, count_length_reg};
+  wire [`RP_LKP_PLEN_W-1:0] match_len = LEN_BASE + {5'd0, match_length};
   wire child_in_range;
 
   generate
@@ -323,9 +367,9 @@ module rp_lkp_trie_level #(
       walk_addr_reg <= walk_addr;
       walk_reads_reg <= walk_reads;
       walk_lane_reg <= count_lane_reg;
-      walk_best_valid_reg <= count_best_valid_reg | count_match_reg;
-      walk_best_addr_reg <= count_match_reg ? result_addr : count_best_addr_reg;
-      walk_best_len_reg <= count_match_reg ? match_len : count_best_len_reg;
+      walk_best_valid_reg <= count_best_valid_reg | match;
+      walk_best_addr_reg <= match ? result_addr : count_best_addr_reg;
+      walk_best_len_reg <= match ? match_len : count_best_len_reg;
       walk_error_reg <= walk_error;
       walk_error_info_reg <= walk_error_info;
     end
