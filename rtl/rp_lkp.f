@@ -9,7 +9,6 @@ rp_lkp_acl.v
 rp_lkp_rule_match.v
 rp_lkp_rule.v
 rp_lkp_upd.v
-rp_fifo.v
 rp_lkp_out.v
 rp_lkp_csr.v
 rp_lkp.v

@@ -54,15 +54,19 @@ module rp_lkp_out #(
 );
 
   // verilog_format: off
-  localparam TAG_W     = `RP_LKP_TAG_W;
-  localparam PLEN_W    = `RP_LKP_PLEN_W;
-  localparam RDATA_W   = `RP_LKP_RDATA_W;
-  localparam RULE_W    = `RP_LKP_RULE_W;
-  localparam ACTION_W  = `RP_LKP_ACTION_W;
-  localparam SEQ_W     = `RP_LKP_SEQ_W;
-  localparam ERR_W     = `RP_LKP_ERR_W;
-  localparam RESULT_W  = TAG_W + 1 + PLEN_W + RDATA_W + 1 + RULE_W + ACTION_W + 1 + SEQ_W;
-  localparam COUNT_W   = $clog2(FIFO_DEPTH + 1);
+  localparam             TAG_W      = `RP_LKP_TAG_W;
+  localparam             PLEN_W     = `RP_LKP_PLEN_W;
+  localparam             RDATA_W    = `RP_LKP_RDATA_W;
+  localparam             RULE_W     = `RP_LKP_RULE_W;
+  localparam             ACTION_W   = `RP_LKP_ACTION_W;
+  localparam             SEQ_W      = `RP_LKP_SEQ_W;
+  localparam             ERR_W      = `RP_LKP_ERR_W;
+  localparam             RESULT_W   = TAG_W + 1 + PLEN_W + RDATA_W + 1 + RULE_W + ACTION_W + 1 +
+                                      SEQ_W;
+  localparam             COUNT_W    = $clog2(FIFO_DEPTH + 1);
+  localparam             PTR_W      = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
+  localparam [     31:0] LAST_INDEX = FIFO_DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_PTR   = LAST_INDEX[PTR_W-1:0];
   // verilog_format: on
 
   // ==========================================================================
@@ -95,26 +99,48 @@ module rp_lkp_out #(
   // ==========================================================================
   // Result FIFO
   // ==========================================================================
-  // Credits bound the results in flight to FIFO_DEPTH, so the FIFO never
-  // refuses a push and its ready is left open.
-  wire fifo_ready;
-  wire [RESULT_W-1:0] pop_data;
-  wire [COUNT_W-1:0] fifo_count;
+  // The FIFO holds exactly FIFO_DEPTH entries, because a power-of-two store
+  // would pass the synthesis limit for a flop array. Credits bound the
+  // results in flight to FIFO_DEPTH, so a push never meets a full FIFO.
+  reg [RESULT_W-1:0] fifo_reg[0:FIFO_DEPTH-1];
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] read_ptr_reg;
+  reg [COUNT_W-1:0] fifo_count_reg;
+  reg result_valid_reg;
 
-  rp_fifo #(
-      .WIDTH(RESULT_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(join_lookup),
-      .s_ready(fifo_ready),
-      .s_data (push_data),
-      .m_valid(m_result_valid),
-      .m_ready(m_result_ready),
-      .m_data (pop_data),
-      .count  (fifo_count)
-  );
+  wire push = join_lookup;
+  wire pop = result_valid_reg & m_result_ready;
+
+  always @(posedge clk) if (push) fifo_reg[write_ptr_reg] <= push_data;
+
+  wire write_wrap = (write_ptr_reg == LAST_PTR);
+  wire read_wrap = (read_ptr_reg == LAST_PTR);
+  wire [PTR_W-1:0] write_ptr_next = write_wrap ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+  wire [PTR_W-1:0] read_ptr_next = read_wrap ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
+  wire [COUNT_W-1:0] fifo_count_next = push ? fifo_count_reg + 1'b1 : fifo_count_reg - 1'b1;
+  wire fifo_count_en = push ^ pop;
+
+  always @(posedge clk)
+    if (!rst_n) write_ptr_reg <= {PTR_W{1'b0}};
+    else if (push) write_ptr_reg <= write_ptr_next;
+
+  always @(posedge clk)
+    if (!rst_n) read_ptr_reg <= {PTR_W{1'b0}};
+    else if (pop) read_ptr_reg <= read_ptr_next;
+
+  always @(posedge clk)
+    if (!rst_n) begin
+      fifo_count_reg   <= {COUNT_W{1'b0}};
+      result_valid_reg <= 1'b0;
+    end else if (fifo_count_en) begin
+      fifo_count_reg   <= fifo_count_next;
+      result_valid_reg <= (fifo_count_next != {COUNT_W{1'b0}});
+    end
+
+  wire [ COUNT_W-1:0] fifo_count = fifo_count_reg;
+  wire [RESULT_W-1:0] pop_data = fifo_reg[read_ptr_reg];
+
+  assign m_result_valid = result_valid_reg;
 
   assign {
     m_result_tag,
@@ -131,10 +157,8 @@ module rp_lkp_out #(
   // ==========================================================================
   // Credits and completions
   // ==========================================================================
-  wire pop = m_result_valid & m_result_ready;
-
-  reg  credit_return_reg;
-  reg  cmd_done_reg;
+  reg credit_return_reg;
+  reg cmd_done_reg;
 
   always @(posedge clk)
     if (!rst_n) begin
@@ -195,8 +219,8 @@ module rp_lkp_out #(
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // The two halves carry the same slot, so only the route side's command
-  // flag is used. The FIFO count and ready are watched by the checker.
-  wire unused_join = ^{s_route_op, s_acl_cmd, fifo_ready, fifo_count};
+  // flag is used. The FIFO count is watched by the checker.
+  wire unused_join = ^{s_route_op, s_acl_cmd, fifo_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
