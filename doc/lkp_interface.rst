@@ -496,7 +496,8 @@ A walk that would read a RAM at an address at or above its word count, a route
 walk that finds a child at its family's last level, and an ACL walk that finds
 a cut node at level ACL_LEVELS - 1, a node of kind 3 or a cut of width 0 or 7
 stop without that read. Addresses are computed without overflow (a base plus
-an index can exceed 16 bits). The lookup's result is flagged (section 5.3), the
+an index can exceed 16 bits), and an error reports the low 16 bits of such an
+address. The lookup's result is flagged (section 5.3), the
 ERRORS counter counts it, and the first error is captured in ERR_INFO and
 ERR_TAG.
 
