@@ -33,10 +33,10 @@ package rp_lkp_route_pkg;
     lkp_build_t build;
     build.vrfs = 16;
     build.trie_levels = 11;
-    build.trie_depth = '{64, 512, 1024, 2048, 2048, 4096, 512, 1024, 1024, 1024, 2048};
-    build.result_depth = 24576;
+    build.trie_depth = '{64, 128, 256, 768, 2560, 7168, 256, 512, 1280, 1024, 1280};
+    build.result_depth = 28672;
     build.acl_levels = 8;
-    build.acl_depth = '{64, 1024, 2048, 2048, 2048, 2048, 2048, 2048};
+    build.acl_depth = '{64, 256, 512, 1024, 1024, 1024, 1024, 1024};
     build.buckets = 1024;
     return build;
   endfunction
@@ -685,8 +685,11 @@ package rp_lkp_route_pkg;
   // Route generator
   // ==========================================================================
   // Each VRF gets the same campus plan: IPv4 under four /16 blocks of 10/8
-  // and IPv6 under one /32 site prefix.
+  // and IPv6 under one /32 site prefix. The blocks come from the plan seed
+  // alone, so a second generator with another salt draws spare routes of the
+  // same plan for random changes.
   class rp_lkp_route_generator;
+    rp_lkp_random plan;
     rp_lkp_random random;
     int unsigned vrfs;
     bit taken[bit [140:0]];
@@ -706,8 +709,9 @@ package rp_lkp_route_pkg;
     localparam int V6_SUBNETS    = 131;
     // verilog_format: on
 
-    function new(int seed, int unsigned vrfs = 16);
-      random = new(seed);
+    function new(int seed, int salt = 0, int unsigned vrfs = 16);
+      plan = new(seed);
+      random = new(seed + 7919 * (salt + 1));
       this.vrfs = vrfs;
     endfunction
 
@@ -744,7 +748,7 @@ package rp_lkp_route_pkg;
 
       void'(place(routes, 0, vrf, 0, 0));
       for (int i = 0; i < V4_BLOCKS; i++) begin
-        do block[i] = 8'(random.below(256));
+        do block[i] = 8'(plan.below(256));
             while (!place(routes, 0, vrf, v4({8'd10, block[i], 16'd0}), 16));
       end
 
@@ -826,10 +830,10 @@ package rp_lkp_route_pkg;
       int run;
 
       void'(place(routes, 1, vrf, 0, 0));
-      site = {16'h2001, 16'h0DB8 ^ 16'(random.below(65536))};
+      site = {16'h2001, 16'h0DB8 ^ 16'(plan.below(65536))};
       void'(place(routes, 1, vrf, {site, 96'b0}, 32));
       for (int i = 0; i < V6_BUILDINGS; i++) begin
-        do building[i] = 8'(random.below(256));
+        do building[i] = 8'(plan.below(256));
             while (!place(routes, 1, vrf, {site, building[i], 88'b0}, 40));
       end
 
