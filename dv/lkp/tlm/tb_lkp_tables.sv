@@ -268,6 +268,7 @@ module tb_lkp_tables;
   rp_lkp_random random;
   table_image image;
   lkp_route_t present[$];
+  lkp_route_t spares[$];
   int present_index[bit [140:0]];
   int unsigned checks;
   int unsigned mismatches;
@@ -433,7 +434,7 @@ module tb_lkp_tables;
     manager = new(build);
     model = new();
     image = new(build);
-    generator = new(seed + 1000);
+    generator = new(seed, 1);
     random = new(seed + 2000);
 
     // Default load
@@ -444,7 +445,9 @@ module tb_lkp_tables;
     foreach (present[i]) compare(probe_near(present[i]), image.commands, "after load");
     for (int i = 0; i < 2000; i++) compare(probe_any(), image.commands, "after load");
 
-    // Random adds, removes and data changes near the loaded routes
+    // Random adds, removes and data changes, adds mostly from spare routes
+    // of the same plan and some next to loaded routes
+    generator.generate_all(spares);
     for (int i = 0; i < changes; i++) begin
       lkp_route_t route;
       int pick;
@@ -455,7 +458,11 @@ module tb_lkp_tables;
         route.data = 16'(random.below(65536));
         change(route, 1, 4);
       end else if (pick < 45) begin
-        route = generator.neighbour(route);
+        int index;
+        index = random.below(spares.size());
+        if (random.below(4) == 0 || present_index.exists(route_key(spares[index])))
+          route = generator.neighbour(route);
+        else route = spares[index];
         change(route, 1, 4);
       end else begin
         change(route, 0, 4);
