@@ -29,7 +29,7 @@ VERILATOR_FLAGS ?=
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_FLAGS  = --coverage-line --coverage-user dv/coverage.vlt
-COVER_POINTS   ?= dv/cover_points.txt
+COVERAGE_BLOCKS ?= tm lkp
 SLANG          ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT   ?= verible-verilog-lint
@@ -70,7 +70,7 @@ run_setup = case $(1) in \
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lkp-lint lkp-test lkp-test-verilator lkp-elab lkp-synth lkp-synth-units lkp-capacity
+.PHONY: lkp-lint lkp-test lkp-coverage lkp-capacity lkp-test-verilator lkp-elab lkp-synth lkp-synth-units lkp-capacity
 .PHONY: lint format-check format test test-verilator coverage mutants tb-verilator formal elab synth \
         synth-units pnr equiv gls check-tools clean
 
@@ -105,14 +105,15 @@ format:
 # ============================================================================
 # Tests
 # ============================================================================
-# Each list's known issues sit beside it in known_issues.txt.
+# Each list's known issues sit beside it in known_issues.txt. SKIP_RERUNS=1
+# leaves out the tests that make coverage runs and judges under Verilator.
 test:
 	@status=0; \
 	for list in $(TEST_LISTS); do \
 	  logs=$(BUILD_DIR)/tests/$$(basename $$(dirname $$list)); mkdir -p $$logs; \
 	  $(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --random-init '$(SIM_RANDOM_INIT)' \
 	    --tests $$list --known $$(dirname $$list)/known_issues.txt --logs $$logs \
-	    --jobs $(JOBS) || status=1; \
+	    --results $$logs/results.tsv $(if $(SKIP_RERUNS),--skip-reruns) --jobs $(JOBS) || status=1; \
 	done; \
 	exit $$status
 
@@ -124,27 +125,38 @@ test-verilator:
 	  --known dv/known_issues.txt --logs $(BUILD_DIR)/tests-verilator --jobs $(JOBS)
 
 # Tests on the list's verilator: lines, merged line and branch coverage of rtl/
+# Each block has its own test list, files that count, exclusions and cover
+# points, beside its test list.
 coverage:
-	@rm -rf $(COVERAGE_DIR)/data
-	@mkdir -p $(COVERAGE_DIR)/data
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-flags '$(COVERAGE_FLAGS)' \
-	  --coverage-dir $(COVERAGE_DIR)/data --tests dv/tests.txt --known dv/known_issues.txt \
-	  --logs $(COVERAGE_DIR) --jobs $(JOBS) || status=1; \
-	if ls $(COVERAGE_DIR)/data/*.dat > /dev/null 2>&1 && \
-	  $(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat; then \
-	  $(PYTHON) dv/coverage_check.py $(COVERAGE_DIR)/merged.dat --files 'rtl/*' \
-	    --exclusions dv/coverage_exclusions.txt --cover-points $(COVER_POINTS) \
-	    --holes $(COVERAGE_DIR)/holes.txt || status=1; \
-	else \
-	  echo "FAIL  coverage data missing or not merged"; status=1; \
-	fi; \
+	for block in $(COVERAGE_BLOCKS); do \
+	  case $$block in \
+	    tm)  tests=dv/tests.txt; files='rtl/*' ;; \
+	    lkp) tests=$(LKP_TESTS); files='rtl/rp_lkp*' ;; \
+	  esac; \
+	  folder=$$(dirname $$tests); data=$(COVERAGE_DIR)/$$block; \
+	  rm -rf $$data/data; mkdir -p $$data/data; \
+	  $(PYTHON) dv/run_tests.py --verilator $(VERILATOR) --verilator-flags '$(COVERAGE_FLAGS)' \
+	    --coverage-dir $$data/data --tests $$tests --known $$folder/known_issues.txt \
+	    --logs $$data --results $$data/results.tsv --jobs $(JOBS) || status=1; \
+	  if ls $$data/data/*.dat > /dev/null 2>&1 && \
+	    $(VERILATOR_COVERAGE) --write $$data/merged.dat $$data/data/*.dat; then \
+	    $(PYTHON) dv/coverage_check.py $$data/merged.dat --files "$$files" \
+	      --exclusions $$folder/coverage_exclusions.txt --cover-points $$folder/cover_points.txt \
+	      --holes $$data/holes.txt || status=1; \
+	  else \
+	    echo "FAIL  coverage data of $$block missing or not merged"; status=1; \
+	  fi; \
+	done; \
 	exit $$status
 
+# BASELINES names results files of make test on the same tree, whose passed
+# tests need no baseline run.
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	@$(PYTHON) dv/mutants/run_mutants.py --sim '$(SIM_RUN)' --build '$(SIM_BUILD)' \
-	  --units '$(UNITS)' --work $(BUILD_DIR)/mutants --jobs $(JOBS)
+	  --units '$(UNITS)' --tests $(TEST_LISTS) --work $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  $(if $(BASELINES),--baselines $(BASELINES))
 
 tb-verilator:
 	@test -f dv/tb/tb.f || { echo "dv/tb/tb.f is missing"; exit 1; }
@@ -266,6 +278,16 @@ lkp-elab:
 
 lkp-test:
 	@$(MAKE) --no-print-directory test TEST_LISTS=$(LKP_TESTS)
+
+lkp-coverage:
+	@$(MAKE) --no-print-directory coverage COVERAGE_BLOCKS=lkp
+
+# Capacity study: the default tables built by the table manager, words per RAM
+lkp-capacity:
+	@mkdir -p $(BUILD_DIR)/capacity
+	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --tests $(LKP_TESTS) --only lkp_capacity \
+	  --known dv/lkp/known_issues.txt --logs $(BUILD_DIR)/capacity --jobs 1
+	@grep -v '^#' $(BUILD_DIR)/capacity/lkp_capacity.log
 
 # Every test of the lookup list under Verilator
 lkp-test-verilator:

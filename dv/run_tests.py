@@ -21,6 +21,10 @@ RERUN_MARK = "verilator:"
 RANDOM_INIT = "random-init="
 VERILATOR_PREFIX = "vl_"
 
+# Processor seconds of every command run, for the closing report
+CPU_TOTAL = {"cpu": 0.0}
+CPU_LOCK = threading.Lock()
+
 
 # ============================================================================
 # Lists
@@ -207,8 +211,10 @@ def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout, cove
     return result
 
 
-def run_command(words, root, log_path, timeout):
-    """Run one command; return (exit code or None on timeout, seconds, output)."""
+def run_command(words, root, log_path, timeout, usage=None):
+    """Run one command; return (exit code or None on timeout, seconds, output).
+    The processor seconds of the command and its children are added to
+    usage["cpu"] when usage is given."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("# " + shlex.join(words) + "\n")
@@ -221,17 +227,36 @@ def run_command(words, root, log_path, timeout):
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return -1, 0.0, ""
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        code, rusage = wait_child(process, start + timeout)
+        if code is None:
             # The simulator may have children, so the whole group is ended.
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+            _, rusage = wait_child(process, None)
     seconds = time.monotonic() - start
+    if rusage is not None:
+        cpu = rusage.ru_utime + rusage.ru_stime
+        with CPU_LOCK:
+            CPU_TOTAL["cpu"] += cpu
+        if usage is not None:
+            usage["cpu"] = usage.get("cpu", 0.0) + cpu
     with open(log_path, encoding="utf-8", errors="replace") as log:
         output = log.read()
     return code, seconds, output
+
+
+def wait_child(process, deadline):
+    """Wait for a child until the deadline; return (exit code or None, rusage).
+    os.wait4 gives the child's own processor time, which Popen.wait drops."""
+    pause = 0.01
+    while True:
+        pid, status, rusage = os.wait4(process.pid, os.WNOHANG)
+        if pid == process.pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, rusage
+        if deadline is not None and time.monotonic() >= deadline:
+            return None, None
+        time.sleep(pause)
+        pause = min(0.2, pause * 2)
 
 
 def judge(code, output, timeout):
@@ -257,12 +282,14 @@ def run_test(test, template, random_init, root, log_dir, timeout):
     except ValueError as error:
         return {"name": test["name"], "reason": str(error), "timeout": False,
                 "seconds": 0.0, "log": log_path}
-    code, seconds, output = run_command(words, root, log_path, timeout)
+    usage = {}
+    code, seconds, output = run_command(words, root, log_path, timeout, usage)
     return {
         "name": test["name"],
         "reason": judge(code, output, timeout),
         "timeout": code is None,
         "seconds": seconds,
+        "cpu": usage.get("cpu", 0.0),
         "log": log_path,
     }
 
@@ -293,6 +320,11 @@ def main():
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--build-timeout", type=float, default=3600.0,
                         help="wall-clock limit per Verilator build in seconds")
+    parser.add_argument("--skip-reruns", action="store_true",
+                        help="leave out of the simulator run the tests of verilator: lines, "
+                        "which the coverage run judges")
+    parser.add_argument("--results", default=None,
+                        help="file for one line a run: name, verdict, seconds, processor seconds")
     parser.add_argument("--only", nargs="*", default=None,
                         help="run only these tests (vl_NAME for a Verilator run)")
     args = parser.parse_args()
@@ -315,6 +347,8 @@ def main():
         runs = [run for run in runs if run[0] in args.only]
     elif not args.verilator_all:
         runs = [run for run in runs if run[1] == "sim" or run[2]["name"] in reruns]
+    if args.skip_reruns:
+        runs = [run for run in runs if run[1] != "sim" or run[2]["name"] not in reruns]
     if not runs and not problems:
         problems.append(f"no test to run in {args.tests}")
 
@@ -350,6 +384,7 @@ def main():
         print(f"FAIL  {problem}", flush=True)
         failed += 1
 
+    lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = []
         for _, kind, test in runs:
@@ -363,6 +398,8 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             name = result["name"]
+            verdict = "pass" if result["reason"] is None else "fail"
+            lines.append(f"{name}\t{verdict}\t{result['seconds']:.1f}\t{result.get('cpu', 0.0):.1f}")
             took = f"{result['seconds']:.1f} s"
             if result["reason"] is None:
                 passed += 1
@@ -376,8 +413,12 @@ def main():
                 print(f"FAIL  {name}  ({result['reason']}, {took})  {result['log']}",
                       flush=True)
 
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as handle:
+            handle.write("".join(line + "\n" for line in sorted(lines)))
     if known_failed:
         print(f"known issues failing as listed: {known_failed}")
+    print(f"processor time {CPU_TOTAL['cpu'] / 60:.1f} min")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

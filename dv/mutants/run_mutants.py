@@ -88,16 +88,31 @@ def main():
                         help="build-only command template with {filelist} {top} {seed}")
     parser.add_argument("--units", default="", help="units to run, all if empty")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--tests", default="dv/tests.txt")
+    parser.add_argument("--tests", nargs="+", default=["dv/tests.txt"])
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=900.0,
                         help="largest wall-clock limit per run in seconds")
+    parser.add_argument("--baselines", nargs="*", default=[],
+                        help="results files of a simulator run of the same tree; a test that "
+                        "passed there needs no baseline run")
     args = parser.parse_args()
+
+    # Tests already passed on this tree, with their run time
+    passed_before = {}
+    for path in args.baselines:
+        if os.path.exists(path):
+            with open(path, encoding="utf-8") as handle:
+                for line in handle:
+                    fields = line.split("\t")
+                    if len(fields) >= 3 and fields[1] == "pass":
+                        passed_before[fields[0]] = float(fields[2])
 
     units = set(args.units.split())
     rows = [row for row in read_table(args.table) if not units or row["unit"] in units]
-    tests = {test["name"]: test for test in run_tests.read_tests(args.tests)[0]}
+    tests = {}
+    for path in args.tests:
+        tests.update({test["name"]: test for test in run_tests.read_tests(path)[0]})
     passed = failed = 0
 
     def report(ok, text):
@@ -125,7 +140,7 @@ def main():
     for row in rows:
         label = f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}"
         if row["test"] not in tests:
-            report(False, f"{label}: test {row['test']} is not in {args.tests}")
+            report(False, f"{label}: test {row['test']} is not in {' '.join(args.tests)}")
         else:
             waiting.setdefault(row["test"], []).append((row, label))
 
@@ -135,14 +150,27 @@ def main():
     # its own baseline has passed.
     os.makedirs(os.path.join(args.work, "baseline"), exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        mutants = {}
+        pending = set()
+
+        def start_mutants(name, seconds):
+            limit = min(args.timeout, max(300.0, 20.0 * seconds))
+            for row, label in waiting[name]:
+                mutant = pool.submit(run_row, row, tests[name], args, limit)
+                mutants[mutant] = (row, label)
+                pending.add(mutant)
+
         baselines = {}
         for name in sorted(waiting, key=lambda name: -len(waiting[name])):
+            if name in passed_before:
+                start_mutants(name, passed_before[name])
+                continue
             log_path = os.path.join(args.work, "baseline", name + ".log")
-            baselines[pool.submit(run_tests.run_command,
-                                  run_tests.command_for(tests[name], args.sim), ".", log_path,
-                                  args.timeout)] = name
-        mutants = {}
-        pending = set(baselines)
+            future = pool.submit(run_tests.run_command,
+                                 run_tests.command_for(tests[name], args.sim), ".", log_path,
+                                 args.timeout)
+            baselines[future] = name
+            pending.add(future)
         while pending:
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -158,12 +186,9 @@ def main():
                     for row, label in waiting[name]:
                         report(False, f"{label}: test {name} fails without the mutant")
                     continue
-                limit = min(args.timeout, max(300.0, 20.0 * seconds))
-                for row, label in waiting[name]:
-                    mutant = pool.submit(run_row, row, tests[name], args, limit)
-                    mutants[mutant] = (row, label)
-                    pending.add(mutant)
+                start_mutants(name, seconds)
 
+    print(f"processor time {run_tests.CPU_TOTAL['cpu'] / 60:.1f} min")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
