@@ -47,6 +47,7 @@ module rp_lkp_rule #(
   localparam            ADDR_W       = `RP_LKP_TADDR_W;
   localparam            BUCKET_W     = $clog2(BUCKETS);
   localparam            RANK_W       = PRIO_W + RULE_W;
+  localparam            PAIRS        = SLOTS * (SLOTS - 1) / 2;
   localparam [    31:0] BUCKET_WORD  = BUCKETS;
   localparam [ADDR_W:0] BUCKET_LIMIT = BUCKET_WORD[ADDR_W:0];
   // Slot RAMs are numbered 20 to 23, so the top three bits pick the group
@@ -66,7 +67,6 @@ module rp_lkp_rule #(
   wire                    bubble_read = bubble & (s_op == `RP_LKP_OP_READ);
   wire [             1:0] bubble_slot = s_ram[1:0];
 
-  wire [    BUCKET_W-1:0] ram_addr = s_cmd ? s_addr[BUCKET_W-1:0] : s_bucket[BUCKET_W-1:0];
   wire [SLOTS*SLOT_W-1:0] slot_word;
   wire [       SLOTS-1:0] slot_enable;
   wire [       SLOTS-1:0] slot_write;
@@ -75,6 +75,12 @@ module rp_lkp_rule #(
   generate
     for (i = 0; i < SLOTS; i = i + 1) begin : g_slot
       wire bubble_here = (bubble_slot == i);
+
+      // Each RAM takes a command address only for its own bubble. The mux is
+      // kept per RAM to split the address fan-out and to keep the other RAMs'
+      // address pins still during a slot write.
+      wire [BUCKET_W-1:0] ram_addr = (s_cmd & bubble_here) ?
+          s_addr[BUCKET_W-1:0] : s_bucket[BUCKET_W-1:0];
 
       assign slot_enable[i] = slot_read | ((bubble_write | bubble_read) & bubble_here);
       assign slot_write[i]  = bubble_write & bubble_here;
@@ -146,18 +152,45 @@ module rp_lkp_rule #(
   endgenerate
 
   // ==========================================================================
+  // Pairwise rank order
+  // ==========================================================================
+  // Rank is {priority, rule ID}. The six pair compares run beside the field
+  // compares, so the select stage holds no comparator. An equal rank goes to
+  // the lower slot, which keeps the winner one-hot.
+  wire [SLOTS*RANK_W-1:0] slot_rank;
+
+  generate
+    for (i = 0; i < SLOTS; i = i + 1) begin : g_rank
+      assign slot_rank[i*RANK_W+:RANK_W] = {
+        slot_word[i*SLOT_W+`RP_LKP_SL_PRIO_LSB+:PRIO_W],
+        slot_word[i*SLOT_W+`RP_LKP_SL_RULE_LSB+:RULE_W]
+      };
+    end
+  endgenerate
+
+  wire [RANK_W-1:0] rank0 = slot_rank[0*RANK_W+:RANK_W];
+  wire [RANK_W-1:0] rank1 = slot_rank[1*RANK_W+:RANK_W];
+  wire [RANK_W-1:0] rank2 = slot_rank[2*RANK_W+:RANK_W];
+  wire [RANK_W-1:0] rank3 = slot_rank[3*RANK_W+:RANK_W];
+
+  wire [PAIRS-1:0] ranked_first = {
+    rank2 <= rank3, rank1 <= rank3, rank1 <= rank2, rank0 <= rank3, rank0 <= rank2, rank0 <= rank1
+  };
+
+  // ==========================================================================
   // Select stage registers
   // ==========================================================================
-  reg                          sel_valid_reg;
-  reg                          sel_cmd_reg;
-  reg     [         SLOTS-1:0] sel_match_reg;
-  reg     [  SLOTS*RANK_W-1:0] sel_rank_reg;
-  reg     [SLOTS*ACTION_W-1:0] sel_action_reg;
-  reg     [      ACTION_W-1:0] sel_default_reg;
-  reg                          sel_error_reg;
-  reg     [         ERR_W-1:0] sel_error_info_reg;
+  reg sel_valid_reg;
+  reg sel_cmd_reg;
+  reg [SLOTS-1:0] sel_match_reg;
+  reg [PAIRS-1:0] sel_first_reg;
+  reg [SLOTS*RULE_W-1:0] sel_rule_reg;
+  reg [SLOTS*ACTION_W-1:0] sel_action_reg;
+  reg [ACTION_W-1:0] sel_default_reg;
+  reg sel_error_reg;
+  reg [ERR_W-1:0] sel_error_info_reg;
 
-  integer                      slot;
+  integer slot;
 
   always @(posedge clk)
     if (!rst_n) sel_valid_reg <= 1'b0;
@@ -172,47 +205,47 @@ module rp_lkp_rule #(
       sel_error_info_reg <= cmp_error_info_reg;
     end
 
-  // Rank is {priority, rule ID}, so one compare orders both keys
   always @(posedge clk)
-    if (cmp_read_reg)
+    if (cmp_read_reg) begin
+      sel_first_reg <= ranked_first;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        sel_rank_reg[slot*RANK_W+:RANK_W] <= {
-          slot_word[slot*SLOT_W+`RP_LKP_SL_PRIO_LSB+:PRIO_W],
-          slot_word[slot*SLOT_W+`RP_LKP_SL_RULE_LSB+:RULE_W]
-        };
+        sel_rule_reg[slot*RULE_W+:RULE_W] <= slot_word[slot*SLOT_W+`RP_LKP_SL_RULE_LSB+:RULE_W];
         sel_action_reg[slot*ACTION_W+:ACTION_W] <=
             slot_word[slot*SLOT_W+`RP_LKP_SL_ACTION_LSB+:ACTION_W];
       end
+    end
 
   // ==========================================================================
   // Winner select
   // ==========================================================================
-  wire [  RANK_W-1:0] rank0 = sel_rank_reg[0*RANK_W+:RANK_W];
-  wire [  RANK_W-1:0] rank1 = sel_rank_reg[1*RANK_W+:RANK_W];
-  wire [  RANK_W-1:0] rank2 = sel_rank_reg[2*RANK_W+:RANK_W];
-  wire [  RANK_W-1:0] rank3 = sel_rank_reg[3*RANK_W+:RANK_W];
-  wire [ACTION_W-1:0] action0 = sel_action_reg[0*ACTION_W+:ACTION_W];
-  wire [ACTION_W-1:0] action1 = sel_action_reg[1*ACTION_W+:ACTION_W];
-  wire [ACTION_W-1:0] action2 = sel_action_reg[2*ACTION_W+:ACTION_W];
-  wire [ACTION_W-1:0] action3 = sel_action_reg[3*ACTION_W+:ACTION_W];
+  wire [SLOTS-1:0] hit = sel_match_reg;
+  wire             first01 = sel_first_reg[0];
+  wire             first02 = sel_first_reg[1];
+  wire             first03 = sel_first_reg[2];
+  wire             first12 = sel_first_reg[3];
+  wire             first13 = sel_first_reg[4];
+  wire             first23 = sel_first_reg[5];
 
-  // First level pairs
-  wire                take1 = sel_match_reg[1] & (~sel_match_reg[0] | (rank1 < rank0));
-  wire                low_match = sel_match_reg[0] | sel_match_reg[1];
-  wire [  RANK_W-1:0] low_rank = take1 ? rank1 : rank0;
-  wire [ACTION_W-1:0] low_action = take1 ? action1 : action0;
+  // A matching slot wins when it is ranked before every other matching slot
+  wire [SLOTS-1:0] win;
+  assign win[0] = hit[0] & (~hit[1] | first01) & (~hit[2] | first02) & (~hit[3] | first03);
+  assign win[1] = hit[1] & (~hit[0] | ~first01) & (~hit[2] | first12) & (~hit[3] | first13);
+  assign win[2] = hit[2] & (~hit[0] | ~first02) & (~hit[1] | ~first12) & (~hit[3] | first23);
+  assign win[3] = hit[3] & (~hit[0] | ~first03) & (~hit[1] | ~first13) & (~hit[2] | ~first23);
 
-  wire                take3 = sel_match_reg[3] & (~sel_match_reg[2] | (rank3 < rank2));
-  wire                high_match = sel_match_reg[2] | sel_match_reg[3];
-  wire [  RANK_W-1:0] high_rank = take3 ? rank3 : rank2;
-  wire [ACTION_W-1:0] high_action = take3 ? action3 : action2;
+  reg [  RULE_W-1:0] win_rule;
+  reg [ACTION_W-1:0] win_action;
 
-  // Final pair
-  wire                take_high = high_match & (~low_match | (high_rank < low_rank));
-  wire [  RULE_W-1:0] win_rule = take_high ? high_rank[RULE_W-1:0] : low_rank[RULE_W-1:0];
-  wire [ACTION_W-1:0] win_action = take_high ? high_action : low_action;
+  always @(*) begin
+    win_rule   = {RULE_W{1'b0}};
+    win_action = {ACTION_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      win_rule   = win_rule | ({RULE_W{win[slot]}} & sel_rule_reg[slot*RULE_W+:RULE_W]);
+      win_action = win_action | ({ACTION_W{win[slot]}} & sel_action_reg[slot*ACTION_W+:ACTION_W]);
+    end
+  end
 
-  wire                acl_hit = (low_match | high_match) & ~sel_error_reg;
+  wire                acl_hit = (|hit) & ~sel_error_reg;
 
   // ==========================================================================
   // Result registers
