@@ -109,7 +109,10 @@ module rp_lkp_out #(
   reg result_valid_reg;
 
   wire push = join_lookup;
-  wire pop = result_valid_reg & m_result_ready;
+  // The reset is synchronous, so valid is also gated with rst_n to keep it low
+  // in the first cycle of a reset.
+  wire result_valid = result_valid_reg & rst_n;
+  wire pop = result_valid & m_result_ready;
 
   always @(posedge clk) if (push) fifo_reg[write_ptr_reg] <= push_data;
 
@@ -140,7 +143,7 @@ module rp_lkp_out #(
   wire [ COUNT_W-1:0] fifo_count = fifo_count_reg;
   wire [RESULT_W-1:0] pop_data = fifo_reg[read_ptr_reg];
 
-  assign m_result_valid = result_valid_reg;
+  assign m_result_valid = result_valid;
 
   assign {
     m_result_tag,
