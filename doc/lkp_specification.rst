@@ -219,7 +219,8 @@ is formed in the cycle of the head slot.
                                                            action) or bubble
    bucket                rp_lkp_acl       rp_lkp_rule      Lookup with bucket or none, error, or bubble
    route                 rp_lkp_trie      rp_lkp_out       Route result, tag, seq, error, or bubble
-   acl                   rp_lkp_rule      rp_lkp_out       ACL result, error, or bubble
+   acl                   rp_lkp_rule      rp_lkp_out       ACL result with the default action,
+                                                           error, or bubble
    read data             trie, acl, rule  rp_lkp_upd       Word of a READ, one cycle after its access
    credit_return         rp_lkp_out       rp_lkp_head      One result left on m_result
    cmd_done              rp_lkp_out       rp_lkp_upd       One bubble left the pipeline
