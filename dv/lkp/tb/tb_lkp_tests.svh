@@ -1176,6 +1176,390 @@ task automatic test_l5_priority_ties();
 endtask
 
 // ============================================================================
+// Tables from the managers
+// ============================================================================
+lkp_route_t loaded_routes[$];
+lkp_rule_t loaded_rules[$];
+lkp_route_t removed_routes[$];
+lkp_rule_t removed_rules[$];
+longint unsigned change_cycles[2];
+longint unsigned change_count[2];
+longint unsigned change_commands[2];
+
+task automatic use_managers();
+  full = new(default_build());
+  reference = full;
+  loaded_routes.delete();
+  loaded_rules.delete();
+  removed_routes.delete();
+  removed_rules.delete();
+  change_cycles = '{0, 0};
+  change_count = '{0, 0};
+  change_commands = '{0, 0};
+endtask
+
+// Plays one change and checks that it holds exactly one switching op
+task automatic play_change(lkp_op_t ops[$], rp_lkp_update update, int side);
+  int visible = 0;
+  longint unsigned start = cycle;
+  int unsigned commands = cmd_pushed;
+  foreach (ops[i]) visible += ops[i].visible;
+  if (ops.size() == 0) return;
+  if (visible != 1)
+    tb_error($sformatf("a change of %0d ops holds %0d switching ops", ops.size(), visible));
+  play(ops, update);
+  change_cycles[side] += cycle - start;
+  change_count[side]++;
+  change_commands[side] += cmd_pushed - commands;
+endtask
+
+task automatic route_add(lkp_route_t route);
+  lkp_op_t ops[$];
+  rp_lkp_tb_full_update update = new(full.model);
+  full.trie.add(route, ops);
+  update.route_add.push_back(route);
+  if (ops.size() != 0) loaded_routes.push_back(route);
+  play_change(ops, update, 0);
+endtask
+
+task automatic route_remove(int index);
+  lkp_op_t ops[$];
+  rp_lkp_tb_full_update update = new(full.model);
+  lkp_route_t route = loaded_routes[index];
+  full.trie.remove(route, ops);
+  update.route_remove.push_back(route);
+  loaded_routes.delete(index);
+  removed_routes.push_back(route);
+  play_change(ops, update, 0);
+endtask
+
+task automatic acl_update(lkp_rule_t added[$], bit [11:0] removed[$]);
+  lkp_op_t ops[$];
+  rp_lkp_tb_full_update update = new(full.model);
+  full.acl.change(added, removed, ops);
+  update.rule_add = added;
+  update.rule_remove = removed;
+  play_change(ops, update, 1);
+  if (full.acl.failed) tb_error($sformatf("ACL manager: %s", full.acl.failure));
+endtask
+
+task automatic acl_set_default(bit family, bit [15:0] action);
+  lkp_op_t ops[$];
+  rp_lkp_tb_full_update update = new(full.model);
+  full.acl.set_default(family, action, ops);
+  update.set_default[family] = 1;
+  update.default_action[family] = action;
+  acl_default[family] = action;
+  play_change(ops, update, 1);
+endtask
+
+// One random route change: a removal, or an add of a removed route with
+// new data
+task automatic random_route_change();
+  if (removed_routes.size() != 0 && (loaded_routes.size() < 8 || ($urandom % 2) == 0)) begin
+    int pick = $urandom % removed_routes.size();
+    lkp_route_t route = removed_routes[pick];
+    removed_routes.delete(pick);
+    route.data = 16'($urandom);
+    route_add(route);
+  end else if (loaded_routes.size() != 0) begin
+    route_remove($urandom % loaded_routes.size());
+  end
+endtask
+
+// One random ACL change: a rule changed in place, removed or put back
+task automatic random_acl_change();
+  lkp_rule_t added[$];
+  bit [11:0] removed[$];
+  int pick;
+  case ($urandom % 3)
+    0: begin
+      if (loaded_rules.size() == 0) return;
+      pick = $urandom % loaded_rules.size();
+      removed.push_back(loaded_rules[pick].id);
+      loaded_rules[pick].action = 16'($urandom);
+      loaded_rules[pick].prio   = 16'(rand_range(1, 200));
+      added.push_back(loaded_rules[pick]);
+    end
+    1: begin
+      if (loaded_rules.size() == 0) return;
+      pick = $urandom % loaded_rules.size();
+      removed.push_back(loaded_rules[pick].id);
+      removed_rules.push_back(loaded_rules[pick]);
+      loaded_rules.delete(pick);
+    end
+    default: begin
+      if (removed_rules.size() == 0) return;
+      pick = $urandom % removed_rules.size();
+      added.push_back(removed_rules[pick]);
+      loaded_rules.push_back(removed_rules[pick]);
+      removed_rules.delete(pick);
+    end
+  endcase
+  acl_update(added, removed);
+  aim_rules = loaded_rules;
+endtask
+
+// Generated tables, every route_step-th route and rule_count rules
+task automatic load_generated(int route_step, int rule_count, int chunk);
+  lkp_route_t all_routes[$];
+  lkp_rule_t all_rules[$];
+  longint unsigned start = cycle;
+  route_list(seed, all_routes);
+  rule_list(seed, all_rules);
+  for (int i = 0; i < all_routes.size(); i += route_step) route_add(all_routes[i]);
+  for (int i = 0; i < rule_count && i < all_rules.size(); i += chunk) begin
+    lkp_rule_t added[$];
+    bit [11:0] none[$];
+    for (int j = i; j < i + chunk && j < rule_count && j < all_rules.size(); j++) begin
+      added.push_back(all_rules[j]);
+      loaded_rules.push_back(all_rules[j]);
+    end
+    acl_update(added, none);
+  end
+  acl_set_default(1'b0, 16'($urandom));
+  acl_set_default(1'b1, 16'($urandom));
+  aim_routes = loaded_routes;
+  aim_rules  = loaded_rules;
+  report_figure("tables loaded through APB", $sformatf(
+                "%0d routes, %0d rules, %0d commands in %0d cycles",
+                loaded_routes.size(),
+                loaded_rules.size(),
+                cmd_pushed,
+                cycle - start
+                ));
+endtask
+
+function automatic string usage_text();
+  int unsigned route_words[32], acl_words[32];
+  string text = "";
+  full.trie.usage(route_words);
+  full.acl.usage(acl_words);
+  for (int ram = 0; ram < 32; ram++) begin
+    if (ram_depth(ram) == 0) continue;
+    text = {
+      text, $sformatf(" %0d:%0d/%0d", ram, route_words[ram] + acl_words[ram], ram_depth(ram))
+    };
+  end
+  return text;
+endfunction
+
+// ============================================================================
+// Capacity
+// ============================================================================
+task automatic test_capacity();
+  int v4 = 0, v6 = 0, batch = 0;
+  longint unsigned start;
+  reset_dut();
+  use_managers();
+  load_generated(1, 1024, 64);
+  foreach (loaded_routes[i])
+    if (loaded_routes[i].family) v6++;
+    else v4++;
+  report_figure("capacity loaded", $sformatf(
+                "%0d IPv4 and %0d IPv6 prefixes, %0d ACL rules", v4, v6, loaded_rules.size()));
+  report_figure("capacity words used per RAM (RAM:peak/size)", usage_text());
+
+  // One key inside every prefix and one in every rule
+  start = cycle;
+  foreach (loaded_routes[i]) begin
+    bit [127:0] mask = prefix_mask(loaded_routes[i].family, loaded_routes[i].len);
+    lkp_key_t key = plain_key(
+        loaded_routes[i].family,
+        loaded_routes[i].vrf,
+        (loaded_routes[i].prefix & mask) | (rand128() & ~mask)
+    );
+    u_keys.push_key(key);
+    if (++batch % 512 == 0) drain();
+  end
+  foreach (loaded_rules[i]) begin
+    u_keys.push_key(key_for_rule(loaded_rules[i]));
+    if (++batch % 512 == 0) drain();
+  end
+  drain();
+  report_figure("capacity lookups", $sformatf(
+                "%0d keys checked in %0d cycles, %0d route hits, %0d ACL hits",
+                batch,
+                cycle - start,
+                u_results.route_hits,
+                u_results.acl_hits
+                ));
+  if (v4 < 16384 || v6 < 4096 || loaded_rules.size() < 1024)
+    tb_error($sformatf("capacity below 16384 IPv4, 4096 IPv6 and 1024 rules"));
+  finish_test();
+endtask
+
+// ============================================================================
+// Update rate
+// ============================================================================
+// Route and ACL changes start at the target rates while keys come every
+// cycle, and each must finish before the next of its kind is due.
+task automatic test_update_rate();
+  int route_gap = int'(CLOCK_HZ / ROUTE_RATE);
+  int acl_gap = int'(CLOCK_HZ / ACL_RATE);
+  int acl_rounds = 3;
+  int route_step = 8;
+  int rule_count = 256;
+  longint unsigned start, route_due, acl_due, late = 0, keys_start, elapsed;
+  real route_rate, acl_rate, key_rate;
+  void'($value$plusargs("ACL_ROUNDS=%d", acl_rounds));
+  void'($value$plusargs("ROUTE_STEP=%d", route_step));
+  void'($value$plusargs("RULES=%d", rule_count));
+  reset_dut();
+  use_managers();
+  load_generated(route_step, rule_count, 64);
+  change_cycles = '{0, 0};
+  change_count = '{0, 0};
+  change_commands = '{0, 0};
+  start_keys(100);
+  wait_cycles(100);
+  start = cycle;
+  keys_start = u_keys.accepted;
+  route_due = start;
+  acl_due = start;
+  while (change_count[1] < acl_rounds || cycle < start + acl_rounds * acl_gap) begin
+    if (acl_due <= route_due && change_count[1] < acl_rounds) begin
+      if (cycle < acl_due) wait_cycles(int'(acl_due - cycle));
+      else if (cycle > acl_due + 16) late++;
+      random_acl_change();
+      acl_due += acl_gap;
+    end else begin
+      if (cycle < route_due) wait_cycles(int'(route_due - cycle));
+      else if (cycle > route_due + 16) late++;
+      random_route_change();
+      route_due += route_gap;
+    end
+  end
+  elapsed = cycle - start;
+  route_rate = per_second(change_count[0], elapsed);
+  acl_rate = per_second(change_count[1], elapsed);
+  key_rate = real'(u_keys.accepted - keys_start) / real'(elapsed);
+  report_figure("route changes per second at 384 MHz", $sformatf(
+                "%.0f (target %.0f), %0d changes, %.0f cycles and %.1f commands each",
+                route_rate,
+                ROUTE_RATE,
+                change_count[0],
+                real'(change_cycles[0]) / real'(change_count[0]),
+                real'(change_commands[0]) / real'(change_count[0])
+                ));
+  report_figure("ACL changes per second at 384 MHz", $sformatf(
+                "%.0f (target %.0f), %0d changes, %.0f cycles and %.1f commands each",
+                acl_rate,
+                ACL_RATE,
+                change_count[1],
+                real'(change_cycles[1]) / real'(change_count[1]),
+                real'(change_commands[1]) / real'(change_count[1])
+                ));
+  report_figure("lookups during the changes", $sformatf(
+                "%.4f per cycle over %0d cycles", key_rate, elapsed));
+  if (late != 0) tb_error($sformatf("%0d changes started late", late));
+  if (route_rate < ROUTE_RATE * 0.99) tb_error("route change rate below target");
+  if (acl_rate < ACL_RATE * 0.99) tb_error("ACL change rate below target");
+  if (key_rate < LOOKUP_NEEDED) tb_error("lookup rate below target during changes");
+  finish_test();
+endtask
+
+// L2: APB staging overlaps the bubbles of queued commands
+task automatic test_l2_queue_overlap();
+  longint unsigned queue_busy = 0, apb_busy = 0, both = 0, start;
+  int changes = 40;
+  reset_dut();
+  use_managers();
+  load_generated(16, 128, 64);
+  change_cycles = '{0, 0};
+  change_count = '{0, 0};
+  change_commands = '{0, 0};
+  start_keys(100);
+  wait_cycles(100);
+  start = cycle;
+  fork
+    begin
+      for (int i = 0; i < changes; i++) begin
+        random_route_change();
+        if (i % 10 == 9) random_acl_change();
+      end
+    end
+    begin
+      while (change_count[0] < changes) begin
+        @(negedge clk);
+        if (dut.u_lkp_chk.pending != 0) queue_busy++;
+        if (s_apb_psel) apb_busy++;
+        if (s_apb_psel && dut.u_lkp_chk.pending != 0) both++;
+      end
+    end
+  join
+  report_figure("L2 route change", $sformatf(
+                "%.0f cycles and %.1f commands each (budget %0d)",
+                real'(change_cycles[0]) / real'(change_count[0]),
+                real'(change_commands[0]) / real'(change_count[0]),
+                int'(CLOCK_HZ / ROUTE_RATE)
+                ));
+  report_figure("L2 ACL change", $sformatf(
+                "%.0f cycles and %.1f commands each (budget %0d)",
+                real'(change_cycles[1]) / real'(change_count[1]),
+                real'(change_commands[1]) / real'(change_count[1]),
+                int'(CLOCK_HZ / ACL_RATE)
+                ));
+  report_figure("L2 overlap", $sformatf(
+                "APB busy %0d cycles, commands queued %0d cycles, both %0d cycles, of %0d",
+                apb_busy,
+                queue_busy,
+                both,
+                cycle - start
+                ));
+  if (both == 0) tb_error("APB never overlapped a queued command");
+  if (real'(change_cycles[0]) / real'(change_count[0]) > CLOCK_HZ / ROUTE_RATE)
+    tb_error("route change slower than the target rate allows");
+  if (change_count[1] != 0 &&
+      real'(change_cycles[1]) / real'(change_count[1]) > CLOCK_HZ / ACL_RATE)
+    tb_error("ACL change slower than the target rate allows");
+  finish_test();
+endtask
+
+// ============================================================================
+// Random
+// ============================================================================
+task automatic test_random();
+  int rounds = 60;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  reset_dut();
+  use_managers();
+  load_generated(24, 128, 32);
+  start_keys(rand_range(50, 100));
+  u_keys.gap_percent = rand_range(0, 20);
+  u_keys.gap_max = rand_range(1, 30);
+  for (int round = 0; round < rounds; round++) begin
+    case ($urandom % 8)
+      0: u_results.mode = u_results.READY_ALWAYS;
+      1, 2: begin
+        u_results.mode = u_results.READY_RANDOM;
+        u_results.ready_percent = rand_range(20, 95);
+      end
+      3: begin
+        u_results.mode = u_results.READY_HOLDS;
+        u_results.hold_min = 20;
+        u_results.hold_max = 200;
+      end
+      default: ;
+    endcase
+    u_keys.rate_percent = rand_range(30, 100);
+    case ($urandom % 10)
+      0: random_acl_change();
+      1: acl_set_default(1'($urandom), 16'($urandom));
+      2: wait_cycles(rand_range(10, 500));
+      default: random_route_change();
+    endcase
+    aim_routes = loaded_routes;
+  end
+  wait_cycles(200);
+  report_figure(
+      "random changes", $sformatf(
+      "%0d route, %0d ACL, %0d results checked", change_count[0], change_count[1], u_results.results
+      ));
+  finish_test();
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_test();
@@ -1197,6 +1581,10 @@ task automatic run_test();
     "l3_default":       test_l3_default_commit();
     "l4_idle_drain":    test_l4_idle_drain();
     "l5_priority_ties": test_l5_priority_ties();
+    "l2_queue_overlap": test_l2_queue_overlap();
+    "capacity":         test_capacity();
+    "update_rate":      test_update_rate();
+    "random":           test_random();
     default: begin
       tb_error($sformatf("unknown test %s", test_name));
       finish_test(0);
