@@ -394,16 +394,17 @@ its default action.
 6.7 RAM sizes
 -------------
 
-The default sizes below come from the capacity study of the specification.
+The default RAM sizes below come from the capacity study of the
+specification (section 6).
 
 .. table:: Default RAM sizes
 
    =================  =====  ==============================================
    RAM                Width  Words
    =================  =====  ==============================================
-   Trie level 0..10   222    64, 512, 1024, 2048, 2048, 4096, 512, 1024,
-                             1024, 1024, 2048
-   Route result       16     24576
+   Trie level 0..10   222    64, 128, 256, 768, 2560, 7168, 256, 512,
+                             1280, 1024, 1280
+   Route result       16     28672
    ACL level 0..7     30     64, 1024, 2048, 2048, 2048, 2048, 2048, 2048
    Slot RAM 0..3      438    1024 each
    =================  =====  ==============================================
