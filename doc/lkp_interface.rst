@@ -28,7 +28,7 @@ is the one that is synthesized and laid out.
    VRFS          16          VRFs, so 2 * VRFS route roots
    TRIE_LEVELS   11          Trie levels, 1 to 11
    TRIE_DEPTHS   section 6   Words of each trie level RAM, 32 bits a level, level 0 lowest
-   RESULT_DEPTH  24576       Words of the route result RAM
+   RESULT_DEPTH  28672       Words of the route result RAM
    ACL_LEVELS    8           ACL tree levels, 1 to 8
    ACL_DEPTHS    section 6   Words of each ACL level RAM, 32 bits a level, level 0 lowest
    BUCKETS       1024        Words of each of the four slot RAMs
