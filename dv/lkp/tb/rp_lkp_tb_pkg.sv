@@ -552,6 +552,300 @@ package rp_lkp_tb_pkg;
     return last;
   endfunction
 
+  function automatic int ram_width(int ram);
+    if (ram < TRIE_LEVELS) return 222;
+    if (ram == RAM_RESULT) return 16;
+    if (ram >= RAM_ACL0) return 30;
+    return 438;
+  endfunction
+
+  // ==========================================================================
+  // Table image
+  // ==========================================================================
+  // Every word and root written through APB, with the update sequence from
+  // which it is seen, walked by the word formats alone. On a mismatch the
+  // walk tells whether the block or the table software is at fault.
+  class rp_lkp_tb_image;
+    typedef struct {
+      int unsigned from_n;
+      bit [447:0]  value;
+    } version_t;
+
+    typedef struct {
+      int unsigned from_n;
+      bit          bank;
+      bit [31:0]   rt_node[2*VRFS];
+      bit [31:0]   rt_def[2*VRFS];
+      bit [31:0]   acl_node[2];
+      bit [31:0]   acl_def[2];
+    } roots_t;
+
+    version_t            words[int]    [$];
+    roots_t              snaps     [$];
+    roots_t              standby;
+    bit          [447:0] stage;
+    int unsigned         commands;
+
+    function new();
+      stage = '0;
+      restart();
+    endfunction
+
+    // RAMs keep their words through a reset, seen from sequence 0 on
+    function void restart();
+      roots_t zero;
+      zero.from_n = 0;
+      zero.bank   = 0;
+      foreach (zero.rt_node[r]) zero.rt_node[r] = '0;
+      foreach (zero.rt_def[r]) zero.rt_def[r] = '0;
+      zero.acl_node = '{0, 0};
+      zero.acl_def  = '{0, 0};
+      snaps.delete();
+      snaps.push_back(zero);
+      standby  = zero;
+      commands = 0;
+      foreach (words[key]) begin
+        version_t last = words[key][$];
+        last.from_n = 0;
+        words[key].delete();
+        words[key].push_back(last);
+      end
+    endfunction
+
+    function void write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+      bit [11:0] word = {addr[11:2], 2'b00};
+      bit [31:0] mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+      if (word >= `RP_LKP_REG_STAGE && word < `RP_LKP_REG_STAGE + 12'd56) begin
+        int w = (word - `RP_LKP_REG_STAGE) / 4;
+        stage[32*w+:32] = (stage[32*w+:32] & ~mask) | (data & mask);
+      end else if (word >= `RP_LKP_REG_RT_NODE && word < `RP_LKP_REG_RT_DEFAULT) begin
+        int r = (word - `RP_LKP_REG_RT_NODE) / 4;
+        if (r < 2 * VRFS)
+          standby.rt_node[r] = ((standby.rt_node[r] & ~mask) | (data & mask)) & 32'h1_FFFF;
+      end else if (word >= `RP_LKP_REG_RT_DEFAULT && word < `RP_LKP_REG_RT_DEFAULT + 12'h080) begin
+        int r = (word - `RP_LKP_REG_RT_DEFAULT) / 4;
+        if (r < 2 * VRFS)
+          standby.rt_def[r] = ((standby.rt_def[r] & ~mask) | (data & mask)) & 32'h1_FFFF;
+      end else if (word == `RP_LKP_REG_ACL_NODE || word == `RP_LKP_REG_ACL_NODE + 12'd4) begin
+        int f = (word - `RP_LKP_REG_ACL_NODE) / 4;
+        standby.acl_node[f] = ((standby.acl_node[f] & ~mask) | (data & mask)) & 32'h1_FFFF;
+      end else if (word == `RP_LKP_REG_ACL_DEFAULT || word == `RP_LKP_REG_ACL_DEFAULT + 12'd4) begin
+        int f = (word - `RP_LKP_REG_ACL_DEFAULT) / 4;
+        standby.acl_def[f] = ((standby.acl_def[f] & ~mask) | (data & mask)) & 32'hFFFF;
+      end else if (word == `RP_LKP_REG_CMD) begin
+        command(data[25:24], int'(data[20:16]), int'(data[15:0]));
+      end
+    endfunction
+
+    // Called for a CMD write that was queued
+    function void command(bit [1:0] op, int ram, int unsigned addr);
+      commands++;
+      if (op == `RP_LKP_OP_WRITE) begin
+        version_t version;
+        bit [447:0] mask = '0;
+        for (int b = 0; b < ram_width(ram); b++) mask[b] = 1'b1;
+        version.from_n = commands;
+        version.value  = stage & mask;
+        words[ram*65536+int'(addr)].push_back(version);
+      end else if (op == `RP_LKP_OP_COMMIT) begin
+        roots_t next = standby;
+        next.from_n = commands;
+        next.bank   = !snaps[$].bank;
+        snaps.push_back(next);
+      end
+    endfunction
+
+    function bit [447:0] word_at(int ram, int unsigned addr, int unsigned n);
+      bit [447:0] value = '0;
+      int key = ram * 65536 + int'(addr);
+      if (words.exists(key))
+        foreach (words[key][i]) if (words[key][i].from_n <= n) value = words[key][i].value;
+      return value;
+    endfunction
+
+    function roots_t roots_at(int unsigned n);
+      roots_t roots = snaps[0];
+      foreach (snaps[i]) if (snaps[i].from_n <= n) roots = snaps[i];
+      return roots;
+    endfunction
+
+    // Walks of one key as the block would make them after n commands
+    function lkp_result_t walk(lkp_key_t key, int unsigned n, output bit [21:0] error_info,
+                               output bit error_side);
+      lkp_result_t result;
+      roots_t roots = roots_at(n);
+      int unsigned root = route_root(key.family, key.vrf);
+      bit [127:0] dst = key.family ? key.dst : {96'h0, key.dst[31:0]};
+      bit [127:0] src = key.family ? key.src : {96'h0, key.src[31:0]};
+      bit [65:0] walk_key = key.family ? dst[127:62] : {dst[31:0], 34'h0};
+      bit route_error = 0, acl_error = 0;
+      bit [21:0] route_info = '0, acl_info = '0;
+      bit best_valid = 0;
+      int unsigned best_addr = 0;
+      int best_len = 0;
+      bit [316:0] akey;
+      int bucket = -1;
+      bit [15:0] best_prio = '0;
+
+      result = '{default: '0};
+      result.tag = key.tag;
+      result.seq = n[7:0];
+
+      // Route walk
+      if (roots.rt_node[root][16]) begin
+        int unsigned addr = roots.rt_node[root][15:0];
+        int last = key.family ? V6_LAST : V4_LAST;
+        for (int k = 0; k <= last; k++) begin
+          bit [447:0] node;
+          bit [  5:0] c = walk_key[65-6*k-:6];
+          bit [125:0] ibm;
+          bit [ 63:0] ebm;
+          if (addr >= trie_depth(k)) begin
+            route_error = 1;
+            route_info  = {2'd0, 4'(k), 16'(addr)};
+            break;
+          end
+          node = word_at(k, addr, n);
+          ibm  = node[`RP_LKP_TN_IBM_LSB+:126];
+          ebm  = node[`RP_LKP_TN_EBM_LSB+:64];
+          for (int l = 6; l >= 1; l--) begin
+            int i = (1 << l) - 2 + (c >> (6 - l));
+            if (ibm[i]) begin
+              best_valid = 1;
+              best_addr = node[`RP_LKP_TN_RBASE_LSB+:16] +
+                  popcount(128'(ibm) & ((128'h1 << i) - 1));
+              best_len = 6 * k + l;
+              break;
+            end
+          end
+          if (!ebm[c]) break;
+          if (k == last) begin
+            route_error = 1;
+            route_info  = {2'd1, 4'(k), 16'(addr)};
+            break;
+          end
+          addr = node[`RP_LKP_TN_CBASE_LSB+:16] + popcount(128'(ebm) & ((128'h1 << c) - 1));
+        end
+        if (!route_error && best_valid && best_addr >= result_depth) begin
+          route_error = 1;
+          route_info  = {2'd0, 4'hF, 16'(best_addr)};
+        end
+      end
+      if (best_valid) begin
+        result.route_hit  = 1;
+        result.route_len  = 8'(best_len);
+        result.route_data = word_at(RAM_RESULT, best_addr, n);
+      end else if (roots.rt_def[root][16]) begin
+        result.route_hit  = 1;
+        result.route_data = roots.rt_def[root][15:0];
+      end
+
+      // ACL walk
+      akey = {
+        key.family,
+        src,
+        dst,
+        key.proto,
+        key.sport,
+        key.dport,
+        key.l4_valid,
+        key.dscp,
+        key.flags,
+        key.port
+      };
+      result.acl_action = roots.acl_def[key.family][15:0];
+      if (roots.acl_node[key.family][16]) begin
+        int unsigned addr = roots.acl_node[key.family][15:0];
+        for (int k = 0; k < ACL_LEVELS; k++) begin
+          bit [447:0] node;
+          bit [1:0] kind;
+          int width;
+          if (addr >= acl_depth(k)) begin
+            acl_error = 1;
+            acl_info  = {2'd0, 4'(k), 16'(addr)};
+            break;
+          end
+          node  = word_at(RAM_ACL0 + k, addr, n);
+          kind  = node[`RP_LKP_AN_KIND_LSB+:2];
+          width = node[`RP_LKP_AN_WIDTH_LSB+:3];
+          if (kind == `RP_LKP_KIND_EMPTY) break;
+          if (kind == `RP_LKP_KIND_BUCKET) begin
+            bucket = node[`RP_LKP_AN_ADDR_LSB+:16];
+            break;
+          end
+          if (kind == 2'd3 || k == ACL_LEVELS - 1 || width == 0 || width == 7) begin
+            acl_error = 1;
+            acl_info  = {2'd2, 4'(k), 16'(addr)};
+            break;
+          end
+          addr = node[`RP_LKP_AN_ADDR_LSB+:16] +
+              int'((akey >> node[`RP_LKP_AN_OFFSET_LSB+:9]) & ((317'h1 << width) - 1));
+        end
+        if (!acl_error && bucket >= int'(buckets)) begin
+          acl_error = 1;
+          acl_info  = {2'd0, 4'hF, 16'(bucket)};
+        end
+      end
+      if (!acl_error && bucket >= 0) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          bit [447:0] word = word_at(RAM_SLOT0 + slot, bucket, n);
+          lkp_rule_t rule = slot_rule(word);
+          if (!word[roots.bank]) continue;
+          if (!rule_matches(rule, key)) continue;
+          if (!result.acl_hit || rule.prio < best_prio ||
+              (rule.prio == best_prio && rule.id < result.acl_rule)) begin
+            result.acl_hit    = 1;
+            result.acl_rule   = rule.id;
+            result.acl_action = rule.action;
+            best_prio         = rule.prio;
+          end
+        end
+      end
+
+      // Errors
+      error_info = route_error ? route_info : acl_info;
+      error_side = !route_error;
+      if (route_error || acl_error) begin
+        result.route_hit  = 0;
+        result.route_len  = 0;
+        result.route_data = 0;
+        result.acl_hit    = 0;
+        result.acl_rule   = 0;
+        result.acl_action = roots.acl_def[key.family][15:0];
+        result.error      = 1;
+      end
+      return result;
+    endfunction
+  endclass
+
+  function automatic lkp_rule_t slot_rule(bit [447:0] word);
+    lkp_rule_t rule;
+    rule.family      = word[`RP_LKP_SL_FAMILY_LSB];
+    rule.l4_required = word[`RP_LKP_SL_L4REQ_LSB];
+    rule.src_len     = word[`RP_LKP_SL_SLEN_LSB+:8];
+    rule.dst_len     = word[`RP_LKP_SL_DLEN_LSB+:8];
+    rule.src         = word[`RP_LKP_SL_SRC_LSB+:128];
+    rule.dst         = word[`RP_LKP_SL_DST_LSB+:128];
+    rule.proto       = word[`RP_LKP_SL_PROTO_LSB+:8];
+    rule.proto_mask  = word[`RP_LKP_SL_PMASK_LSB+:8];
+    rule.sport_lo    = word[`RP_LKP_SL_SPLO_LSB+:16];
+    rule.sport_hi    = word[`RP_LKP_SL_SPHI_LSB+:16];
+    rule.dport_lo    = word[`RP_LKP_SL_DPLO_LSB+:16];
+    rule.dport_hi    = word[`RP_LKP_SL_DPHI_LSB+:16];
+    rule.dscp        = word[`RP_LKP_SL_DSCP_LSB+:6];
+    rule.dscp_mask   = word[`RP_LKP_SL_DMASK_LSB+:6];
+    rule.flags       = word[`RP_LKP_SL_FLAGS_LSB+:8];
+    rule.flags_mask  = word[`RP_LKP_SL_FMASK_LSB+:8];
+    rule.port        = word[`RP_LKP_SL_PORT_LSB+:5];
+    rule.port_mask   = word[`RP_LKP_SL_PTMASK_LSB+:5];
+    rule.prio        = word[`RP_LKP_SL_PRIO_LSB+:16];
+    rule.id          = word[`RP_LKP_SL_RULE_LSB+:12];
+    rule.action      = word[`RP_LKP_SL_ACTION_LSB+:16];
+    return rule;
+  endfunction
+
+  rp_lkp_tb_image image;
+
   // ==========================================================================
   // Small table builder
   // ==========================================================================

@@ -50,6 +50,10 @@ module rp_lkp_tb_results (
   int              latency_min;
   int              latency_max;
   longint unsigned exact_checked;
+  longint unsigned image_with_block;
+  longint unsigned image_differs;
+  bit              image_check;
+  longint unsigned image_with_model;
   int unsigned     last_n;
   longint unsigned last_pop;
   longint unsigned head_first;
@@ -73,18 +77,22 @@ module rp_lkp_tb_results (
     open_min      = 1;
     open_max      = 40;
     quiet         = 0;
+    image_check   = !$test$plusargs("NO_IMAGE_CHECK");
     record        = 0;
   endfunction
 
   function automatic void clear_stats();
-    results       = 0;
-    mismatches    = 0;
-    route_hits    = 0;
-    acl_hits      = 0;
-    flagged       = 0;
-    latency_min   = 1 << 30;
-    latency_max   = 0;
-    exact_checked = 0;
+    results          = 0;
+    mismatches       = 0;
+    route_hits       = 0;
+    acl_hits         = 0;
+    flagged          = 0;
+    latency_min      = 1 << 30;
+    latency_max      = 0;
+    exact_checked    = 0;
+    image_with_block = 0;
+    image_differs    = 0;
+    image_with_model = 0;
   endfunction
 
   // After a reset the sequence restarts and nothing is in flight
@@ -256,8 +264,47 @@ module rp_lkp_tb_results (
     end
     expected.tag = entry.key.tag;
     expected.seq = n[7:0];
+    // Optional second reference, the walk of the written tables
+    if (image_check && image != null) begin
+      lkp_result_t walked;
+      bit [21:0] info;
+      bit side;
+      walked = image.walk(entry.key, n, info, side);
+      walked.tag = entry.key.tag;
+      if (!same_result(walked, seen)) begin
+        image_differs++;
+        if (image_differs <= 10)
+          tb_error($sformatf(
+                   {
+                     "table image walk differs at full sequence %0d\n  key   %s\n  seen  %s\n",
+                     "  image %s"
+                   },
+                   n,
+                   show_key(
+                       entry.key
+                   ),
+                   show(
+                       seen
+                   ),
+                   show(
+                       walked
+                   )
+                   ));
+      end
+    end
+
     if (!same_result(seen, expected)) begin
+      lkp_result_t walked;
+      bit [21:0] info;
+      bit side;
       mismatches++;
+      if (image != null) begin
+        walked = image.walk(entry.key, n, info, side);
+        walked.tag = entry.key.tag;
+        if (same_result(walked, seen)) image_with_block++;
+        if (same_result(walked, expected)) image_with_model++;
+        if (mismatches <= 10) $display("  table image walk gives %s", show(walked));
+      end
       if (mismatches <= 10) begin
         tb_error($sformatf(
                  {

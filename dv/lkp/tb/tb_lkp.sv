@@ -72,6 +72,13 @@ module tb_lkp;
 
   always @(posedge clk) cycle++;
 
+  // Register writes as the block takes them
+  always @(negedge clk) begin
+    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr && s_apb_pwrite &&
+        image != null)
+      image.write(s_apb_paddr, s_apb_pwdata, s_apb_pstrb);
+  end
+
   // ==========================================================================
   // Device under test
   // ==========================================================================
@@ -202,6 +209,7 @@ module tb_lkp;
   task automatic reset_leave(int cycles = 4);
     repeat (cycles) @(posedge clk);
     inflight.delete();
+    image.restart();
     cmd_pushed  = 0;
     active_bank = 0;
     u_results.restart();
@@ -447,6 +455,17 @@ module tb_lkp;
     rp_lkp_cover_pkg::report();
     if (need_results && u_results.results == 0) tb_error("the test saw no result");
     if (inflight.size() != 0) tb_error($sformatf("%0d keys without a result", inflight.size()));
+    if (u_results.mismatches != 0)
+      $display(
+          {
+            "%s: of %0d mismatches the table image walk agrees with the block in %0d, with the",
+            " model in %0d"
+          },
+          test_name,
+          u_results.mismatches,
+          u_results.image_with_block,
+          u_results.image_with_model
+      );
     if (errors != 0) begin
       $display("TEST FAILED: %0d testbench errors, %0d result mismatches", errors,
                u_results.mismatches);
@@ -480,6 +499,7 @@ module tb_lkp;
     result_depth = dut.RESULT_DEPTH;
     buckets      = dut.BUCKETS;
     builder      = new();
+    image        = new();
     model        = new();
     reference    = model;
     foreach (stage_known[w]) stage_known[w] = 0;

@@ -593,12 +593,6 @@ task automatic read_word(int ram, int unsigned addr, output bit [447:0] word);
   end
 endtask
 
-function automatic int ram_width(int ram);
-  if (ram < TRIE_LEVELS) return 222;
-  if (ram == RAM_RESULT) return 16;
-  if (ram >= RAM_ACL0) return 30;
-  return 438;
-endfunction
 
 task automatic test_registers();
   logic [31:0] value;
