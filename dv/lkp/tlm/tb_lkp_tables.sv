@@ -487,6 +487,16 @@ module tb_lkp_tables;
     for (int i = routes.size() - drained; i < routes.size(); i++) change(routes[i], 1, 3);
     check_words("reloaded root");
 
+    // New data for every default route
+    foreach (present[i]) begin
+      lkp_route_t route;
+      route = present[i];
+      if (route.len != 0) continue;
+      route.data = 16'(random.below(65536));
+      change(route, 1, 3);
+    end
+    check_words("default routes");
+
     // Whole table
     foreach (present[i]) compare(probe_near(present[i]), image.commands, "final");
     for (int i = 0; i < 4000; i++) compare(probe_any(), image.commands, "final");
