@@ -26,7 +26,8 @@ module rp_lkp_capacity;
   lkp_route_t spares[$];
   int present_index[bit [140:0]];
   bit [11:0] rule_ids[$];
-  bit id_used[bit [11:0]];
+  lkp_rule_t live_rules[bit [11:0]];
+  bit signatures[string];
   lkp_rule_t spare_rules[$];
   int unsigned commits;
   int unsigned commands;
@@ -78,6 +79,41 @@ module rp_lkp_capacity;
     lkp_op_t ops[$];
     acl.change(added, removed, ops);
     count_ops(ops, 0);
+  endfunction
+
+  // ==========================================================================
+  // Rule list kept for the random changes
+  // ==========================================================================
+  // Rules with one match set would share every leaf, and more than four of
+  // them fit no bucket, so a spare rule joins only with a match set of its own.
+  function automatic string signature(lkp_rule_t rule);
+    return $sformatf(
+        "%0d %h %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h %0d",
+        rule.family,
+        rule.src,
+        rule.src_len,
+        rule.dst,
+        rule.dst_len,
+        rule.proto,
+        rule.proto_mask,
+        rule.sport_lo,
+        rule.sport_hi,
+        rule.dport_lo,
+        rule.dport_hi,
+        rule.dscp,
+        rule.dscp_mask,
+        rule.flags,
+        rule.flags_mask,
+        rule.port,
+        rule.port_mask,
+        rule.l4_required
+    );
+  endfunction
+
+  function automatic void take_rule(lkp_rule_t rule);
+    rule_ids.push_back(rule.id);
+    live_rules[rule.id] = rule;
+    signatures[signature(rule)] = 1;
   endfunction
 
   // ==========================================================================
@@ -158,10 +194,7 @@ module rp_lkp_capacity;
       keep(routes[i]);
     end
     acl_change(rules, rule_ids);
-    foreach (rules[i]) begin
-      rule_ids.push_back(rules[i].id);
-      id_used[rules[i].id] = 1;
-    end
+    foreach (rules[i]) take_rule(rules[i]);
     trie.usage(route_words);
     acl.usage(acl_words);
     foreach (load_words[ram]) load_words[ram] = route_words[ram] + acl_words[ram];
@@ -200,17 +233,24 @@ module rp_lkp_capacity;
         bit [11:0] removed[$];
         lkp_rule_t rule;
         int which;
+
+        // One rule out to the spares, one spare in with a new ID
         which = random.below(rule_ids.size());
         removed.push_back(rule_ids[which]);
-        id_used.delete(rule_ids[which]);
+        signatures.delete(signature(live_rules[rule_ids[which]]));
+        spare_rules.push_back(live_rules[rule_ids[which]]);
+        live_rules.delete(rule_ids[which]);
         rule_ids.delete(which);
-        which = random.below(spare_rules.size());
-        rule  = spare_rules[which];
+        do begin
+          which = random.below(spare_rules.size());
+          rule  = spare_rules[which];
+        end while (signatures.exists(
+            signature(rule)
+        ));
         spare_rules.delete(which);
         rule.prio = 16'(random.below(60000));
-        do rule.id = 12'(1 + random.below(4095)); while (id_used.exists(rule.id));
-        id_used[rule.id] = 1;
-        rule_ids.push_back(rule.id);
+        do rule.id = 12'(1 + random.below(4095)); while (live_rules.exists(rule.id));
+        take_rule(rule);
         added.push_back(rule);
         acl_change(added, removed);
       end
