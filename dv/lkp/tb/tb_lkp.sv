@@ -457,10 +457,7 @@ module tb_lkp;
     if (inflight.size() != 0) tb_error($sformatf("%0d keys without a result", inflight.size()));
     if (u_results.mismatches != 0)
       $display(
-          {
-            "%s: of %0d mismatches the table image walk agrees with the block in %0d, with the",
-            " model in %0d"
-          },
+          "%s: %0d mismatches, table image walk as the block %0d, as the model %0d",
           test_name,
           u_results.mismatches,
           u_results.image_with_block,

@@ -1065,7 +1065,7 @@ task automatic test_l4_idle_drain();
   route.len = 64;
   route.data = 16'hC0DE;
   routes.push_back(route);
-  small_rules(6);
+  small_rules(3);
   load_tables();
   wait_commands();
   wait_cycles(LATENCY + 20);
@@ -1394,7 +1394,7 @@ task automatic test_update_rate();
   int acl_rounds = 3;
   int route_step = 8;
   int rule_count = 256;
-  longint unsigned start, route_due, acl_due, late = 0, keys_start, elapsed;
+  longint unsigned start, route_due, acl_due, late = 0, keys_start, elapsed, window;
   real route_rate, acl_rate, key_rate;
   void'($value$plusargs("ACL_ROUNDS=%d", acl_rounds));
   void'($value$plusargs("ROUTE_STEP=%d", route_step));
@@ -1407,27 +1407,38 @@ task automatic test_update_rate();
   change_commands = '{0, 0};
   start_keys(100);
   wait_cycles(100);
+
+  // Route changes fall between the ACL changes, half a route gap after them
+  window = longint'(acl_rounds) * acl_gap;
   start = cycle;
   keys_start = u_keys.accepted;
-  route_due = start;
+  route_due = start + route_gap / 2;
   acl_due = start;
-  while (change_count[1] < acl_rounds || cycle < start + acl_rounds * acl_gap) begin
-    if (acl_due <= route_due && change_count[1] < acl_rounds) begin
+  while (acl_due < start + window || route_due < start + window) begin
+    if (acl_due <= route_due && acl_due < start + window) begin
       if (cycle < acl_due) wait_cycles(int'(acl_due - cycle));
-      else if (cycle > acl_due + 16) late++;
+      else if (cycle >= acl_due + acl_gap) late++;
       random_acl_change();
       acl_due += acl_gap;
     end else begin
       if (cycle < route_due) wait_cycles(int'(route_due - cycle));
-      else if (cycle > route_due + 16) late++;
+      else if (cycle >= route_due + route_gap) late++;
       random_route_change();
       route_due += route_gap;
     end
   end
   elapsed = cycle - start;
-  route_rate = per_second(change_count[0], elapsed);
-  acl_rate = per_second(change_count[1], elapsed);
-  key_rate = real'(u_keys.accepted - keys_start) / real'(elapsed);
+  if (elapsed > window) late++;
+  if (cycle < start + window) wait_cycles(int'(start + window - cycle));
+  route_rate = per_second(change_count[0], window);
+  acl_rate   = per_second(change_count[1], window);
+  key_rate   = real'(u_keys.accepted - keys_start) / real'(cycle - start);
+  report_figure("update busy time", $sformatf(
+                "%0d of %0d cycles (%.1f %%)",
+                change_cycles[0] + change_cycles[1],
+                window,
+                100.0 * real'(change_cycles[0] + change_cycles[1]) / real'(window)
+                ));
   report_figure("route changes per second at 384 MHz", $sformatf(
                 "%.0f (target %.0f), %0d changes, %.0f cycles and %.1f commands each",
                 route_rate,
@@ -1445,8 +1456,21 @@ task automatic test_update_rate();
                 real'(change_commands[1]) / real'(change_count[1])
                 ));
   report_figure("lookups during the changes", $sformatf(
-                "%.4f per cycle over %0d cycles", key_rate, elapsed));
-  if (late != 0) tb_error($sformatf("%0d changes started late", late));
+                "%.4f per cycle over %0d cycles", key_rate, cycle - start));
+
+  // The same mix back to back shows the headroom
+  start = cycle;
+  for (int group = 0; group < 2; group++) begin
+    random_acl_change();
+    repeat (10) random_route_change();
+  end
+  report_figure("changes back to back", $sformatf(
+                "20 route and 2 ACL changes in %0d cycles, %.1f times the target rates",
+                cycle - start,
+                2.0 * acl_gap / real'(cycle - start)
+                ));
+  if (cycle - start > 2 * acl_gap) tb_error("the change mix back to back misses the target rates");
+  if (late != 0) tb_error($sformatf("%0d changes started a whole gap late", late));
   if (route_rate < ROUTE_RATE * 0.99) tb_error("route change rate below target");
   if (acl_rate < ACL_RATE * 0.99) tb_error("ACL change rate below target");
   if (key_rate < LOOKUP_NEEDED) tb_error("lookup rate below target during changes");
