@@ -6,19 +6,19 @@
 module rp_lkp_trie #(
     parameter TRIE_LEVELS = 11,
     parameter [32*`RP_LKP_MAX_TRIE-1:0] TRIE_DEPTHS = {
-      32'd2048,
+      32'd1280,
       32'd1024,
-      32'd1024,
-      32'd1024,
+      32'd1280,
       32'd512,
-      32'd4096,
-      32'd2048,
-      32'd2048,
-      32'd1024,
-      32'd512,
+      32'd256,
+      32'd7168,
+      32'd2560,
+      32'd768,
+      32'd256,
+      32'd128,
       32'd64
     },
-    parameter RESULT_DEPTH = 24576
+    parameter RESULT_DEPTH = 28672
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
