@@ -490,101 +490,102 @@ module rp_lkp_chk #(
   // Each point is a cover property for the coverage data and a count of its
   // own, since a cover's pass statement runs in Verilator only with user
   // coverage built in.
-  logic cp_forced_bubble;
-  logic cp_credits_out;
-  logic cp_commit_fifo_full;
-  logic cp_switch_between_levels;
-  logic cp_queue_full;
-  logic cp_slot_one_bank;
-  logic cp_priority_tie_bucket;
-  logic cp_priority_tie_result;
-  logic cp_error_trie_level_range;
-  logic cp_error_result_range;
-  logic cp_error_trie_last_level;
-  logic cp_error_acl_level_range;
-  logic cp_error_bucket_range;
-  logic cp_error_acl_node;
-  logic cp_reset_key_first;
-  logic cp_reset_apb_first;
-  logic cp_reset_in_flight;
-  logic cp_reset_commands_pending;
+  logic seen_forced_bubble;
+  logic seen_credits_out;
+  logic seen_commit_fifo_full;
+  logic seen_switch_between_levels;
+  logic seen_queue_full;
+  logic seen_slot_one_bank;
+  logic seen_priority_tie_bucket;
+  logic seen_priority_tie_result;
+  logic seen_error_trie_level_range;
+  logic seen_error_result_range;
+  logic seen_error_trie_last_level;
+  logic seen_error_acl_level_range;
+  logic seen_error_bucket_range;
+  logic seen_error_acl_node;
+  logic seen_reset_key_first;
+  logic seen_reset_apb_first;
+  logic seen_reset_in_flight;
+  logic seen_reset_commands_pending;
 
-  assign cp_forced_bubble = rst_n && forced && s_key_valid;
-  assign cp_credits_out = rst_n && !s_key_ready && credits_out;
-  assign cp_commit_fifo_full = commit_full;
-  assign cp_switch_between_levels = switch_between_levels;
-  assign cp_queue_full = rst_n && apb_access && apb_word == `RP_LKP_REG_CMD && s_apb_pwrite &&
+  assign seen_forced_bubble = rst_n && forced && s_key_valid;
+  assign seen_credits_out = rst_n && !s_key_ready && credits_out;
+  assign seen_commit_fifo_full = commit_full;
+  assign seen_switch_between_levels = switch_between_levels;
+  assign seen_queue_full = rst_n && apb_access && apb_word == `RP_LKP_REG_CMD && s_apb_pwrite &&
       apb_waits >= 8'd2;
-  assign cp_slot_one_bank = slot_write && (stage0[1:0] == 2'b01 || stage0[1:0] == 2'b10);
-  assign cp_priority_tie_bucket = tie_made;
-  assign cp_priority_tie_result = result_take && m_result_acl_hit && tie_rule[m_result_acl_rule];
-  assign cp_error_trie_level_range = err_read && !err_side && err_kind == 2'd0 && err_level != 4'hF;
-  assign cp_error_result_range = err_read && !err_side && err_kind == 2'd0 && err_level == 4'hF;
-  assign cp_error_trie_last_level = err_read && !err_side && err_kind == 2'd1;
-  assign cp_error_acl_level_range = err_read && err_side && err_kind == 2'd0 && err_level != 4'hF;
-  assign cp_error_bucket_range = err_read && err_side && err_kind == 2'd0 && err_level == 4'hF;
-  assign cp_error_acl_node = err_read && err_side && err_kind == 2'd2;
-  assign cp_reset_key_first = reset_rose && key_take;
-  assign cp_reset_apb_first = reset_rose && apb_first;
-  assign cp_reset_in_flight = !rst_n && rst_n_before && in_flight != 0;
-  assign cp_reset_commands_pending = !rst_n && rst_n_before && pending != 0;
+  assign seen_slot_one_bank = slot_write && (stage0[1:0] == 2'b01 || stage0[1:0] == 2'b10);
+  assign seen_priority_tie_bucket = tie_made;
+  assign seen_priority_tie_result = result_take && m_result_acl_hit && tie_rule[m_result_acl_rule];
+  assign seen_error_trie_level_range = err_read && !err_side && err_kind == 2'd0 &&
+      err_level != 4'hF;
+  assign seen_error_result_range = err_read && !err_side && err_kind == 2'd0 && err_level == 4'hF;
+  assign seen_error_trie_last_level = err_read && !err_side && err_kind == 2'd1;
+  assign seen_error_acl_level_range = err_read && err_side && err_kind == 2'd0 && err_level != 4'hF;
+  assign seen_error_bucket_range = err_read && err_side && err_kind == 2'd0 && err_level == 4'hF;
+  assign seen_error_acl_node = err_read && err_side && err_kind == 2'd2;
+  assign seen_reset_key_first = reset_rose && key_take;
+  assign seen_reset_apb_first = reset_rose && apb_first;
+  assign seen_reset_in_flight = !rst_n && rst_n_before && in_flight != 0;
+  assign seen_reset_commands_pending = !rst_n && rst_n_before && pending != 0;
 
-  c_forced_bubble :
-  cover property (@(posedge clk) cp_forced_bubble);
-  c_credits_out :
-  cover property (@(posedge clk) cp_credits_out);
-  c_commit_fifo_full :
-  cover property (@(posedge clk) cp_commit_fifo_full);
-  c_switch_between_levels :
-  cover property (@(posedge clk) cp_switch_between_levels);
-  c_queue_full :
-  cover property (@(posedge clk) cp_queue_full);
-  c_slot_one_bank :
-  cover property (@(posedge clk) cp_slot_one_bank);
-  c_priority_tie_written :
-  cover property (@(posedge clk) cp_priority_tie_bucket);
-  c_priority_tie_result :
-  cover property (@(posedge clk) cp_priority_tie_result);
-  c_error_route_node :
-  cover property (@(posedge clk) cp_error_trie_level_range);
-  c_error_route_result :
-  cover property (@(posedge clk) cp_error_result_range);
-  c_error_route_depth :
-  cover property (@(posedge clk) cp_error_trie_last_level);
-  c_error_acl_node :
-  cover property (@(posedge clk) cp_error_acl_level_range);
-  c_error_acl_bucket :
-  cover property (@(posedge clk) cp_error_bucket_range);
-  c_error_acl_kind :
-  cover property (@(posedge clk) cp_error_acl_node);
-  c_reset_key_first :
-  cover property (@(posedge clk) cp_reset_key_first);
-  c_reset_apb_first :
-  cover property (@(posedge clk) cp_reset_apb_first);
-  c_reset_in_flight :
-  cover property (@(posedge clk) cp_reset_in_flight);
-  c_reset_pending :
-  cover property (@(posedge clk) cp_reset_commands_pending);
+  cp_forced_bubble :
+  cover property (@(posedge clk) seen_forced_bubble);
+  cp_credits_out :
+  cover property (@(posedge clk) seen_credits_out);
+  cp_commit_fifo_full :
+  cover property (@(posedge clk) seen_commit_fifo_full);
+  cp_switch_between_levels :
+  cover property (@(posedge clk) seen_switch_between_levels);
+  cp_queue_full :
+  cover property (@(posedge clk) seen_queue_full);
+  cp_slot_one_bank :
+  cover property (@(posedge clk) seen_slot_one_bank);
+  cp_priority_tie_bucket :
+  cover property (@(posedge clk) seen_priority_tie_bucket);
+  cp_priority_tie_result :
+  cover property (@(posedge clk) seen_priority_tie_result);
+  cp_error_trie_level_range :
+  cover property (@(posedge clk) seen_error_trie_level_range);
+  cp_error_result_range :
+  cover property (@(posedge clk) seen_error_result_range);
+  cp_error_trie_last_level :
+  cover property (@(posedge clk) seen_error_trie_last_level);
+  cp_error_acl_level_range :
+  cover property (@(posedge clk) seen_error_acl_level_range);
+  cp_error_bucket_range :
+  cover property (@(posedge clk) seen_error_bucket_range);
+  cp_error_acl_node :
+  cover property (@(posedge clk) seen_error_acl_node);
+  cp_reset_key_first :
+  cover property (@(posedge clk) seen_reset_key_first);
+  cp_reset_apb_first :
+  cover property (@(posedge clk) seen_reset_apb_first);
+  cp_reset_in_flight :
+  cover property (@(posedge clk) seen_reset_in_flight);
+  cp_reset_commands_pending :
+  cover property (@(posedge clk) seen_reset_commands_pending);
 
   always @(posedge clk) begin
-    if (cp_forced_bubble) rp_lkp_cover_pkg::hit("cp_forced_bubble");
-    if (cp_credits_out) rp_lkp_cover_pkg::hit("cp_credits_out");
-    if (cp_commit_fifo_full) rp_lkp_cover_pkg::hit("cp_commit_fifo_full");
-    if (cp_switch_between_levels) rp_lkp_cover_pkg::hit("cp_switch_between_levels");
-    if (cp_queue_full) rp_lkp_cover_pkg::hit("cp_queue_full");
-    if (cp_slot_one_bank) rp_lkp_cover_pkg::hit("cp_slot_one_bank");
-    if (cp_priority_tie_bucket) rp_lkp_cover_pkg::hit("cp_priority_tie_bucket");
-    if (cp_priority_tie_result) rp_lkp_cover_pkg::hit("cp_priority_tie_result");
-    if (cp_error_trie_level_range) rp_lkp_cover_pkg::hit("cp_error_trie_level_range");
-    if (cp_error_result_range) rp_lkp_cover_pkg::hit("cp_error_result_range");
-    if (cp_error_trie_last_level) rp_lkp_cover_pkg::hit("cp_error_trie_last_level");
-    if (cp_error_acl_level_range) rp_lkp_cover_pkg::hit("cp_error_acl_level_range");
-    if (cp_error_bucket_range) rp_lkp_cover_pkg::hit("cp_error_bucket_range");
-    if (cp_error_acl_node) rp_lkp_cover_pkg::hit("cp_error_acl_node");
-    if (cp_reset_key_first) rp_lkp_cover_pkg::hit("cp_reset_key_first");
-    if (cp_reset_apb_first) rp_lkp_cover_pkg::hit("cp_reset_apb_first");
-    if (cp_reset_in_flight) rp_lkp_cover_pkg::hit("cp_reset_in_flight");
-    if (cp_reset_commands_pending) rp_lkp_cover_pkg::hit("cp_reset_commands_pending");
+    if (seen_forced_bubble) rp_lkp_cover_pkg::hit("cp_forced_bubble");
+    if (seen_credits_out) rp_lkp_cover_pkg::hit("cp_credits_out");
+    if (seen_commit_fifo_full) rp_lkp_cover_pkg::hit("cp_commit_fifo_full");
+    if (seen_switch_between_levels) rp_lkp_cover_pkg::hit("cp_switch_between_levels");
+    if (seen_queue_full) rp_lkp_cover_pkg::hit("cp_queue_full");
+    if (seen_slot_one_bank) rp_lkp_cover_pkg::hit("cp_slot_one_bank");
+    if (seen_priority_tie_bucket) rp_lkp_cover_pkg::hit("cp_priority_tie_bucket");
+    if (seen_priority_tie_result) rp_lkp_cover_pkg::hit("cp_priority_tie_result");
+    if (seen_error_trie_level_range) rp_lkp_cover_pkg::hit("cp_error_trie_level_range");
+    if (seen_error_result_range) rp_lkp_cover_pkg::hit("cp_error_result_range");
+    if (seen_error_trie_last_level) rp_lkp_cover_pkg::hit("cp_error_trie_last_level");
+    if (seen_error_acl_level_range) rp_lkp_cover_pkg::hit("cp_error_acl_level_range");
+    if (seen_error_bucket_range) rp_lkp_cover_pkg::hit("cp_error_bucket_range");
+    if (seen_error_acl_node) rp_lkp_cover_pkg::hit("cp_error_acl_node");
+    if (seen_reset_key_first) rp_lkp_cover_pkg::hit("cp_reset_key_first");
+    if (seen_reset_apb_first) rp_lkp_cover_pkg::hit("cp_reset_apb_first");
+    if (seen_reset_in_flight) rp_lkp_cover_pkg::hit("cp_reset_in_flight");
+    if (seen_reset_commands_pending) rp_lkp_cover_pkg::hit("cp_reset_commands_pending");
   end
 
 endmodule
