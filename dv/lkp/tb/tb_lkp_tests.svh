@@ -1538,11 +1538,12 @@ endtask
 // Random
 // ============================================================================
 task automatic test_random();
-  int rounds = 60;
+  int rounds = 150;
   void'($value$plusargs("ROUNDS=%d", rounds));
   reset_dut();
   use_managers();
   load_generated(24, 128, 32);
+  change_count = '{0, 0};
   start_keys(rand_range(50, 100));
   u_keys.gap_percent = rand_range(0, 20);
   u_keys.gap_max = rand_range(1, 30);
