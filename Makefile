@@ -285,9 +285,9 @@ lkp-coverage:
 # Capacity study: the default tables built by the table manager, words per RAM
 lkp-capacity:
 	@mkdir -p $(BUILD_DIR)/capacity
-	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --tests $(LKP_TESTS) --only lkp_capacity \
+	@$(PYTHON) dv/run_tests.py --sim '$(SIM_RUN)' --tests $(LKP_TESTS) --only lkp_capacity_study \
 	  --known dv/lkp/known_issues.txt --logs $(BUILD_DIR)/capacity --jobs 1
-	@grep -v '^#' $(BUILD_DIR)/capacity/lkp_capacity.log
+	@grep -v '^#' $(BUILD_DIR)/capacity/lkp_capacity_study.log
 
 # Every test of the lookup list under Verilator
 lkp-test-verilator:
