@@ -70,7 +70,7 @@ run_setup = case $(1) in \
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
-.PHONY: lkp-lint lkp-test lkp-coverage lkp-capacity lkp-test-verilator lkp-elab lkp-synth lkp-synth-units lkp-capacity
+.PHONY: lkp-lint lkp-test lkp-coverage lkp-capacity lkp-test-verilator lkp-elab lkp-synth lkp-synth-units
 .PHONY: lint format-check format test test-verilator coverage mutants tb-verilator formal elab synth \
         synth-units pnr equiv gls check-tools clean
 
