@@ -166,7 +166,7 @@ package rp_lkp_acl_pkg;
       bit          [15:0] action = '0;
       int unsigned        start = 0;
 
-      foreach (defaults[family][i]) begin
+      for (int i = 0; i < defaults[family].size(); i++) begin
         if (defaults[family][i].start <= n && defaults[family][i].start >= start) begin
           start  = defaults[family][i].start;
           action = defaults[family][i].action;
@@ -206,7 +206,7 @@ package rp_lkp_acl_pkg;
       lkp_rule_t best;
 
       hit = 0;
-      foreach (versions[key.family][i]) begin
+      for (int i = 0; i < versions[key.family].size(); i++) begin
         if (versions[key.family][i].start > n || versions[key.family][i].stop <= n) continue;
         if (hit && !rule_before(versions[key.family][i].rule, best)) continue;
         if (!rule_matches(versions[key.family][i].rule, key)) continue;
@@ -221,7 +221,7 @@ package rp_lkp_acl_pkg;
     function void rules_at(int unsigned n, ref lkp_rule_t rules[$]);
       rules.delete();
       for (int family = 0; family < 2; family++) begin
-        foreach (versions[family][i]) begin
+        for (int i = 0; i < versions[family].size(); i++) begin
           if (versions[family][i].start <= n && versions[family][i].stop > n)
             rules.push_back(versions[family][i].rule);
         end
@@ -495,6 +495,8 @@ package rp_lkp_acl_pkg;
     int               levels;
     bit               active;
     bit               failed;
+    bit               refused;
+    bit               trying;
     string            failure;
     real              cost_power;
     real              word_cost;
@@ -534,6 +536,10 @@ package rp_lkp_acl_pkg;
       active = !active;
     endfunction
 
+    function void set_active(bit bank);
+      active = bank;
+    endfunction
+
     function void usage(output int unsigned words[32]);
       foreach (words[i]) words[i] = 0;
       for (int k = 0; k < levels; k++) words[RAM_ACL0+k] = node_ram[k].peak;
@@ -549,7 +555,7 @@ package rp_lkp_acl_pkg;
     function void fail(string reason);
       if (!failed) failure = reason;
       failed = 1;
-      $error("ACL manager: %s", reason);
+      if (!trying) $error("ACL manager: %s", reason);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -979,15 +985,66 @@ package rp_lkp_acl_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Trial builds and rebuilds
+    // ------------------------------------------------------------------------
+    function bit trial(rp_lkp_acl_entry list[$], acl_key_t care, acl_key_t value, int level);
+      rp_lkp_acl_node node = new();
+      int             waiting = homeless.size();
+      bit             held_failed = failed;
+      string          held_failure = failure;
+
+      node.serial = serials++;
+      node.level  = level;
+      node.care   = care;
+      node.value  = value;
+      trying      = 1;
+      failed      = 0;
+      build_node(node, list);
+      trying = 0;
+      while (homeless.size() > waiting) void'(homeless.pop_back());
+      trial   = !failed;
+      failed  = held_failed;
+      failure = held_failure;
+    endfunction
+
+    // Live rules of one family once the change is made, in priority order
+    function void family_list(int family, rp_lkp_acl_entry gone[$], rp_lkp_acl_entry coming[$],
+                              ref rp_lkp_acl_entry all[$]);
+      all.delete();
+      foreach (live[id]) begin
+        if (live[id].rule.family == family && !listed(live[id], gone)) insert_sorted(all, live[id]);
+      end
+      foreach (coming[i]) begin
+        if (coming[i].rule.family == family) insert_sorted(all, coming[i]);
+      end
+    endfunction
+
+    // Words and buckets of a replaced tree, returned after the commit
+    function void discard(rp_lkp_acl_node node);
+      if (node == null) return;
+      if (node.level == 0 && node.addr >= 0) free_later(0, node.addr, 1);
+      if (!node.cut) begin
+        if (node.bucket != null) leave_bucket(node);
+        return;
+      end
+      if (!node.fresh) free_later(node.level + 1, node.base, 1 << node.width);
+      foreach (node.children[j]) discard(node.children[j]);
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Changes
     // ------------------------------------------------------------------------
     function void change(lkp_rule_t added[$], bit [11:0] removed[$], ref lkp_op_t ops[$]);
-      rp_lkp_acl_entry  gone    [$];
-      rp_lkp_acl_entry  coming  [$];
-      rp_lkp_acl_node   affected[int];
-      rp_lkp_acl_bucket touched [int];
-      rp_lkp_acl_bucket in_place[$];
+      rp_lkp_acl_entry  gone     [$];
+      rp_lkp_acl_entry  coming   [$];
+      rp_lkp_acl_entry  next_full[int] [$];
+      rp_lkp_acl_node   affected [int];
+      rp_lkp_acl_bucket touched  [int];
+      rp_lkp_acl_bucket in_place [$];
+      bit               rebuild  [2];
+      rp_lkp_acl_entry  whole    [2]   [$];
 
+      refused = 0;
       homeless.delete();
       staged_slot.delete();
       staged_addr.delete();
@@ -999,18 +1056,14 @@ package rp_lkp_acl_pkg;
 
       // Rule versions out and in
       foreach (removed[i]) begin
-        if (live.exists(removed[i])) begin
+        if (live.exists(removed[i]) && !listed(live[removed[i]], gone))
           gone.push_back(live[removed[i]]);
-          live.delete(removed[i]);
-        end
       end
       foreach (added[i]) begin
         rp_lkp_acl_entry entry;
 
-        if (live.exists(added[i].id)) begin
+        if (live.exists(added[i].id) && !listed(live[added[i].id], gone))
           gone.push_back(live[added[i].id]);
-          live.delete(added[i].id);
-        end
         foreach (coming[c]) begin
           if (coming[c].rule.id == added[i].id) begin
             coming.delete(c);
@@ -1020,7 +1073,6 @@ package rp_lkp_acl_pkg;
         entry = new(added[i], serials++);
         coming.push_back(entry);
       end
-      foreach (coming[i]) live[coming[i].rule.id] = coming[i];
 
       // Leaves that see the change
       for (int family = 0; family < 2; family++) begin
@@ -1044,17 +1096,52 @@ package rp_lkp_acl_pkg;
         end
       end
 
-      // New full lists and contents. A leaf that needs more slots than a
-      // bucket has becomes a subtree.
+      // New lists. A leaf that outgrows a bucket is rebuilt as a subtree,
+      // tried first without touching the tables. Where that fails the whole
+      // tree of the family is rebuilt, and where that fails too the change
+      // is refused.
+      rebuild = '{0, 0};
       foreach (affected[serial]) begin
         rp_lkp_acl_node leaf = affected[serial];
         rp_lkp_acl_entry kept[$];
+        rp_lkp_acl_entry content[$];
 
         foreach (leaf.full[i]) if (!listed(leaf.full[i], gone)) kept.push_back(leaf.full[i]);
         foreach (coming[i]) begin
           if (coming[i].overlaps(leaf.care, leaf.value)) insert_sorted(kept, coming[i]);
         end
-        leaf.full = kept;
+        next_full[serial] = kept;
+        contents(kept, leaf.care, leaf.value, SLOTS + 1, content);
+        if (content.size() > SLOTS && !rebuild[leaf.value[AK_FAMILY]])
+          rebuild[leaf.value[AK_FAMILY]] = !trial(kept, leaf.care, leaf.value, leaf.level);
+      end
+      for (int family = 0; family < 2; family++) begin
+        if (!rebuild[family]) continue;
+        family_list(family, gone, coming, whole[family]);
+        if (!trial(whole[family], root_care(family), root_value(family), 0)) begin
+          refused = 1;
+          return;
+        end
+      end
+
+      foreach (gone[i]) live.delete(gone[i].rule.id);
+      foreach (coming[i]) live[coming[i].rule.id] = coming[i];
+      for (int family = 0; family < 2; family++) begin
+        if (!rebuild[family]) continue;
+        discard(root[family]);
+        root[family]        = new();
+        root[family].serial = serials++;
+        root[family].care   = root_care(family);
+        root[family].value  = root_value(family);
+        root[family].addr   = -1;
+        build_node(root[family], whole[family]);
+      end
+
+      foreach (affected[serial]) begin
+        rp_lkp_acl_node leaf = affected[serial];
+
+        if (rebuild[leaf.value[AK_FAMILY]]) continue;
+        leaf.full = next_full[serial];
         contents(leaf.full, leaf.care, leaf.value, SLOTS + 1, leaf.content);
         if (leaf.bucket != null) touched[leaf.bucket.addr] = leaf.bucket;
         if (leaf.content.size() > SLOTS || leaf.content.size() == 0) leave_bucket(leaf);
@@ -1098,7 +1185,7 @@ package rp_lkp_acl_pkg;
       foreach (affected[serial]) begin
         rp_lkp_acl_node leaf = affected[serial];
 
-        if (leaf.bucket != null) continue;
+        if (rebuild[leaf.value[AK_FAMILY]] || leaf.bucket != null) continue;
         if (leaf.content.size() > SLOTS) build_node(leaf, leaf.full);
         else if (leaf.content.size() > 0 && !node_listed(leaf, homeless)) homeless.push_back(leaf);
       end
@@ -1258,6 +1345,31 @@ package rp_lkp_acl_pkg;
   function automatic bit [127:0] management_net(bit family, int net);
     if (!family) return {96'h0, 8'd192, 8'd168, 8'(net), 8'h0};
     return {32'h2001_0db8, 16'hFF00, 16'(net), 64'h0};
+  endfunction
+
+  // Text naming the set of keys that a rule matches
+  function automatic string match_key(lkp_rule_t rule);
+    return $sformatf(
+        "%0d %h %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h %0d",
+        rule.family,
+        rule.src,
+        rule.src_len,
+        rule.dst,
+        rule.dst_len,
+        rule.proto,
+        rule.proto_mask,
+        rule.sport_lo,
+        rule.sport_hi,
+        rule.dport_lo,
+        rule.dport_hi,
+        rule.dscp,
+        rule.dscp_mask,
+        rule.flags,
+        rule.flags_mask,
+        rule.port,
+        rule.port_mask,
+        rule.l4_required
+    );
   endfunction
 
   function automatic void generate_rules(int seed, ref lkp_rule_t rules[$]);
@@ -1449,27 +1561,7 @@ package rp_lkp_acl_pkg;
 
       // Every rule matches a set of its own
       begin
-        string match = $sformatf(
-            "%0d %h %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h %0d",
-            rule.family,
-            rule.src,
-            rule.src_len,
-            rule.dst,
-            rule.dst_len,
-            rule.proto,
-            rule.proto_mask,
-            rule.sport_lo,
-            rule.sport_hi,
-            rule.dport_lo,
-            rule.dport_hi,
-            rule.dscp,
-            rule.dscp_mask,
-            rule.flags,
-            rule.flags_mask,
-            rule.port,
-            rule.port_mask,
-            rule.l4_required
-        );
+        string match = match_key(rule);
 
         if (seen.exists(match)) continue;
         seen[match] = 1;
