@@ -31,6 +31,7 @@ module rp_lkp_capacity;
   lkp_rule_t spare_rules[$];
   int unsigned commits;
   int unsigned commands;
+  int unsigned refusals;
 
   // ==========================================================================
   // Route list kept for the random changes
@@ -78,6 +79,10 @@ module rp_lkp_capacity;
   function automatic void acl_change(lkp_rule_t added[$], bit [11:0] removed[$]);
     lkp_op_t ops[$];
     acl.change(added, removed, ops);
+    if (acl.refused) begin
+      refusals++;
+      $error("ACL manager refused a change");
+    end
     count_ops(ops, 0);
   endfunction
 
@@ -86,34 +91,10 @@ module rp_lkp_capacity;
   // ==========================================================================
   // Rules with one match set would share every leaf, and more than four of
   // them fit no bucket, so a spare rule joins only with a match set of its own.
-  function automatic string signature(lkp_rule_t rule);
-    return $sformatf(
-        "%0d %h %0d %h %0d %h %h %h %h %h %h %h %h %h %h %h %h %0d",
-        rule.family,
-        rule.src,
-        rule.src_len,
-        rule.dst,
-        rule.dst_len,
-        rule.proto,
-        rule.proto_mask,
-        rule.sport_lo,
-        rule.sport_hi,
-        rule.dport_lo,
-        rule.dport_hi,
-        rule.dscp,
-        rule.dscp_mask,
-        rule.flags,
-        rule.flags_mask,
-        rule.port,
-        rule.port_mask,
-        rule.l4_required
-    );
-  endfunction
-
   function automatic void take_rule(lkp_rule_t rule);
     rule_ids.push_back(rule.id);
     live_rules[rule.id] = rule;
-    signatures[signature(rule)] = 1;
+    signatures[match_key(rule)] = 1;
   endfunction
 
   // ==========================================================================
@@ -142,6 +123,11 @@ module rp_lkp_capacity;
     if (ram >= `RP_LKP_RAM_SLOT0 && ram < `RP_LKP_RAM_SLOT0 + 4)
       return $sformatf("slot RAM %0d", ram - `RP_LKP_RAM_SLOT0);
     return $sformatf("ACL level %0d", ram - `RP_LKP_RAM_ACL0);
+  endfunction
+
+  function automatic string pad(string text, int width);
+    while (text.len() < width) text = {text, " "};
+    return text;
   endfunction
 
   function automatic bit in_build(int ram);
@@ -237,7 +223,7 @@ module rp_lkp_capacity;
         // One rule out to the spares, one spare in with a new ID
         which = random.below(rule_ids.size());
         removed.push_back(rule_ids[which]);
-        signatures.delete(signature(live_rules[rule_ids[which]]));
+        signatures.delete(match_key(live_rules[rule_ids[which]]));
         spare_rules.push_back(live_rules[rule_ids[which]]);
         live_rules.delete(rule_ids[which]);
         rule_ids.delete(which);
@@ -245,7 +231,7 @@ module rp_lkp_capacity;
           which = random.below(spare_rules.size());
           rule  = spare_rules[which];
         end while (signatures.exists(
-            signature(rule)
+            match_key(rule)
         ));
         spare_rules.delete(which);
         rule.prio = 16'(random.below(60000));
@@ -266,8 +252,8 @@ module rp_lkp_capacity;
              rules.size());
     $display("%0d route changes, %0d ACL changes, %0d commands, %0d commits", route_changes,
              acl_changes, commands, commits);
-    $display("%-14s %6s %10s %10s %10s %10s %12s", "RAM", "Width", "Load", "Peak", "Route live",
-             "Size", "Bits");
+    $display("%s %6s %10s %10s %10s %10s %12s", pad("RAM", 14), "Width", "Load", "Peak",
+             "Route live", "Size", "Bits");
     problems = 0;
     total = 0;
     for (int ram = 0; ram < 32; ram++) begin
@@ -275,9 +261,9 @@ module rp_lkp_capacity;
       if (!in_build(ram)) continue;
       bits = longint'(chosen_depth(ram)) * width_of(ram);
       total += bits;
-      $display("%-14s %6d %10d %10d %10s %10d %12d", ram_name(ram), width_of(ram), load_words[ram],
-               peak_words[ram], (ram < `RP_LKP_RAM_SLOT0) ? $sformatf("%0d", live_words[ram])
-               : "-", chosen_depth(ram), bits);
+      $display("%s %6d %10d %10d %10s %10d %12d", pad(ram_name(ram), 14), width_of(ram),
+               load_words[ram], peak_words[ram], (ram < `RP_LKP_RAM_SLOT0) ? $sformatf
+               ("%0d", live_words[ram]) : "-", chosen_depth(ram), bits);
       if (peak_words[ram] > chosen_depth(ram)) begin
         problems++;
         $error("%s needs %0d words, the build has %0d", ram_name(ram), peak_words[ram],
@@ -290,7 +276,7 @@ module rp_lkp_capacity;
       problems++;
       $error("table RAM over the budget");
     end
-    if (trie.failures != 0 || acl.failed) problems++;
+    if (trie.failures != 0 || acl.failed || refusals != 0) problems++;
     if (problems == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
