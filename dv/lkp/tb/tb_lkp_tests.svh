@@ -880,9 +880,9 @@ task automatic test_idle();
 endtask
 
 // ============================================================================
-// Design review findings
+// Wide rules, defaults, idle and ties
 // ============================================================================
-// L1: one rule in 64 buckets changes with one commit
+// One rule in 64 buckets changes with one commit
 task automatic test_l1_many_buckets();
   lkp_rule_t wide, wide_new, narrow[$];
   longint unsigned old_seen = 0, new_seen = 0;
@@ -990,7 +990,7 @@ task automatic test_l1_many_buckets();
   finish_test();
 endtask
 
-// L3: a default action change shows only at the commit
+// A default action change shows only at the commit
 task automatic test_l3_default_commit();
   int unsigned load_n;
   longint unsigned old_seen = 0, new_seen = 0;
@@ -1051,7 +1051,7 @@ task automatic test_l3_default_commit();
   finish_test();
 endtask
 
-// L4: a lookup reads RAMs until near the end of the pipeline, so idle is
+// A lookup reads RAMs until near the end of the pipeline, so idle is
 // counted from the draining
 task automatic test_l4_idle_drain();
   lkp_route_t route;
@@ -1097,7 +1097,7 @@ task automatic test_l4_idle_drain();
   finish_test();
 endtask
 
-// L5: ties go to the lower rule ID wherever the rules sit
+// Ties go to the lower rule ID wherever the rules sit
 task automatic test_l5_priority_ties();
   lkp_rule_t tied[4];
   longint unsigned wins[4];
@@ -1121,8 +1121,8 @@ task automatic test_l5_priority_ties();
     wins[r] = 0;
   end
 
-  // Six buckets under a cut on IPv6 destination bits 127:125, each with the
-  // four tied rules in its own slot order
+  // Eight buckets under a cut on IPv6 destination bits 127:125, holding the
+  // four tied rules in six slot orders
   begin
     lkp_op_t ops[$];
     rp_lkp_tb_update update = new(model);
@@ -1477,7 +1477,7 @@ task automatic test_update_rate();
   finish_test();
 endtask
 
-// L2: APB staging overlaps the bubbles of queued commands
+// APB staging overlaps the bubbles of queued commands
 task automatic test_l2_queue_overlap();
   longint unsigned queue_busy = 0, apb_busy = 0, both = 0, start;
   int changes = 40;
