@@ -383,6 +383,7 @@ package rp_lkp_acl_pkg;
     int               base;
     bit               fresh;
     bit               dirty;
+    rp_lkp_acl_node   parent;
     rp_lkp_acl_node   children[$];
     rp_lkp_acl_bucket bucket;
     rp_lkp_acl_entry  full    [$];
@@ -903,6 +904,7 @@ package rp_lkp_acl_pkg;
         rp_lkp_acl_entry child_list[$];
 
         child.serial = serials++;
+        child.parent = node;
         child.level  = node.level + 1;
         child.care   = node.care;
         child.value  = node.value;
@@ -1019,30 +1021,43 @@ package rp_lkp_acl_pkg;
       end
     endfunction
 
-    // Words and buckets of a replaced tree, returned after the commit
-    function void discard(rp_lkp_acl_node node);
-      if (node == null) return;
-      if (node.level == 0 && node.addr >= 0) free_later(0, node.addr, 1);
+    // Words and buckets below a node that is rebuilt, returned after the
+    // commit. The node keeps its own word.
+    function void discard_below(rp_lkp_acl_node node);
       if (!node.cut) begin
         if (node.bucket != null) leave_bucket(node);
         return;
       end
       if (!node.fresh) free_later(node.level + 1, node.base, 1 << node.width);
-      foreach (node.children[j]) discard(node.children[j]);
+      foreach (node.children[j]) discard_below(node.children[j]);
+    endfunction
+
+    static function bit below_any(rp_lkp_acl_node node, rp_lkp_acl_node chosen[int]);
+      for (rp_lkp_acl_node up = node; up != null; up = up.parent) begin
+        if (chosen.exists(up.serial)) return 1;
+      end
+      return 0;
+    endfunction
+
+    static function void region_list(rp_lkp_acl_entry all[$], rp_lkp_acl_node node,
+                                     ref rp_lkp_acl_entry list[$]);
+      list.delete();
+      foreach (all[i]) if (all[i].overlaps(node.care, node.value)) list.push_back(all[i]);
     endfunction
 
     // ------------------------------------------------------------------------
     // Changes
     // ------------------------------------------------------------------------
     function void change(lkp_rule_t added[$], bit [11:0] removed[$], ref lkp_op_t ops[$]);
-      rp_lkp_acl_entry  gone     [$];
-      rp_lkp_acl_entry  coming   [$];
-      rp_lkp_acl_entry  next_full[int] [$];
-      rp_lkp_acl_node   affected [int];
-      rp_lkp_acl_bucket touched  [int];
-      rp_lkp_acl_bucket in_place [$];
-      bit               rebuild  [2];
-      rp_lkp_acl_entry  whole    [2]   [$];
+      rp_lkp_acl_entry  gone         [$];
+      rp_lkp_acl_entry  coming       [$];
+      rp_lkp_acl_entry  next_full    [int] [$];
+      rp_lkp_acl_node   affected     [int];
+      rp_lkp_acl_bucket touched      [int];
+      rp_lkp_acl_bucket in_place     [$];
+      rp_lkp_acl_node   chosen       [int];
+      bit               listed_family[2];
+      rp_lkp_acl_entry  whole        [2]   [$];
 
       refused = 0;
       homeless.delete();
@@ -1096,15 +1111,15 @@ package rp_lkp_acl_pkg;
         end
       end
 
-      // New lists. A leaf that outgrows a bucket is rebuilt as a subtree,
-      // tried first without touching the tables. Where that fails the whole
-      // tree of the family is rebuilt, and where that fails too the change
-      // is refused.
-      rebuild = '{0, 0};
+      // New lists. A leaf that outgrows a bucket becomes a subtree, tried
+      // first without touching the tables. Where that fails the lowest
+      // ancestor whose subtree can be built again from scratch is rebuilt,
+      // and where even the root fails the change is refused.
       foreach (affected[serial]) begin
-        rp_lkp_acl_node leaf = affected[serial];
-        rp_lkp_acl_entry kept[$];
-        rp_lkp_acl_entry content[$];
+        rp_lkp_acl_node  leaf = affected[serial];
+        rp_lkp_acl_entry kept                           [$];
+        rp_lkp_acl_entry content                        [$];
+        int              family = leaf.value[AK_FAMILY];
 
         foreach (leaf.full[i]) if (!listed(leaf.full[i], gone)) kept.push_back(leaf.full[i]);
         foreach (coming[i]) begin
@@ -1112,35 +1127,46 @@ package rp_lkp_acl_pkg;
         end
         next_full[serial] = kept;
         contents(kept, leaf.care, leaf.value, SLOTS + 1, content);
-        if (content.size() > SLOTS && !rebuild[leaf.value[AK_FAMILY]])
-          rebuild[leaf.value[AK_FAMILY]] = !trial(kept, leaf.care, leaf.value, leaf.level);
-      end
-      for (int family = 0; family < 2; family++) begin
-        if (!rebuild[family]) continue;
-        family_list(family, gone, coming, whole[family]);
-        if (!trial(whole[family], root_care(family), root_value(family), 0)) begin
+        if (content.size() <= SLOTS || below_any(leaf, chosen)) continue;
+        if (trial(kept, leaf.care, leaf.value, leaf.level)) continue;
+
+        if (!listed_family[family]) family_list(family, gone, coming, whole[family]);
+        listed_family[family] = 1;
+        for (rp_lkp_acl_node up = leaf.parent; up != null; up = up.parent) begin
+          rp_lkp_acl_entry list[$];
+
+          if (below_any(up, chosen)) break;
+          region_list(whole[family], up, list);
+          if (trial(list, up.care, up.value, up.level)) begin
+            chosen[up.serial] = up;
+            break;
+          end
+        end
+        if (!below_any(leaf, chosen)) begin
           refused = 1;
           return;
         end
       end
+      foreach (chosen[serial]) begin
+        if (chosen[serial].parent != null && below_any(chosen[serial].parent, chosen))
+          chosen.delete(serial);
+      end
 
       foreach (gone[i]) live.delete(gone[i].rule.id);
       foreach (coming[i]) live[coming[i].rule.id] = coming[i];
-      for (int family = 0; family < 2; family++) begin
-        if (!rebuild[family]) continue;
-        discard(root[family]);
-        root[family]        = new();
-        root[family].serial = serials++;
-        root[family].care   = root_care(family);
-        root[family].value  = root_value(family);
-        root[family].addr   = -1;
-        build_node(root[family], whole[family]);
+      foreach (chosen[serial]) begin
+        rp_lkp_acl_node node = chosen[serial];
+        rp_lkp_acl_entry list[$];
+
+        region_list(whole[node.value[AK_FAMILY]], node, list);
+        discard_below(node);
+        build_node(node, list);
       end
 
       foreach (affected[serial]) begin
         rp_lkp_acl_node leaf = affected[serial];
 
-        if (rebuild[leaf.value[AK_FAMILY]]) continue;
+        if (below_any(leaf, chosen)) continue;
         leaf.full = next_full[serial];
         contents(leaf.full, leaf.care, leaf.value, SLOTS + 1, leaf.content);
         if (leaf.bucket != null) touched[leaf.bucket.addr] = leaf.bucket;
@@ -1185,7 +1211,7 @@ package rp_lkp_acl_pkg;
       foreach (affected[serial]) begin
         rp_lkp_acl_node leaf = affected[serial];
 
-        if (rebuild[leaf.value[AK_FAMILY]] || leaf.bucket != null) continue;
+        if (below_any(leaf, chosen) || leaf.bucket != null) continue;
         if (leaf.content.size() > SLOTS) build_node(leaf, leaf.full);
         else if (leaf.content.size() > 0 && !node_listed(leaf, homeless)) homeless.push_back(leaf);
       end

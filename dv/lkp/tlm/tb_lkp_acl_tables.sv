@@ -212,6 +212,57 @@ module tb_lkp_acl_tables;
   endfunction
 
   // ==========================================================================
+  // Words that lookups can reach
+  // ==========================================================================
+  bit reachable[int];
+
+  function automatic void mark_from(int level, int addr);
+    bit [447:0] word;
+
+    if (level >= build.acl_levels || !image.exists(ram_key(24 + level, addr))) return;
+    reachable[ram_key(24+level, addr)] = 1;
+    word = image[ram_key(24+level, addr)];
+    if (word[1:0] == 2'd1) reachable[ram_key(20, word[17:2])] = 1;
+    if (word[1:0] != 2'd2) return;
+    for (int j = 0; j < (1 << word[29:27]); j++) mark_from(level + 1, word[17:2] + j);
+  endfunction
+
+  // Every word reachable from the active roots
+  function automatic void mark_reachable();
+    reachable.delete();
+    for (int family = 0; family < 2; family++) begin
+      if (acl_node_reg[active_bank][family][16])
+        mark_from(0, acl_node_reg[active_bank][family][15:0]);
+    end
+  endfunction
+
+  // A write outside the COMMIT must leave every word that lookups reach as
+  // they see it: node words untouched, and a slot's word in the active bank
+  // unchanged
+  function automatic void play_hidden(string where, lkp_op_t op);
+    if (op.kind == LKP_OP_CMD && op.cmd_op == 2'd0) begin
+      int bucket_key = ram_key(20, op.addr);
+      bit [447:0] old_word = image.exists(
+          ram_key(op.ram, op.addr)
+      ) ? image[ram_key(
+          op.ram, op.addr
+      )] : '0;
+      bit [447:0] new_word = stage;
+
+      for (int b = 438; b < 448; b++) new_word[b] = 0;
+      if (op.ram >= 24 && reachable.exists(ram_key(op.ram, op.addr)))
+        fail($sformatf("%s: write to reachable word %0d of RAM %0d", where, op.addr, op.ram));
+      if (op.ram >= 20 && op.ram <= 23 && reachable.exists(
+              bucket_key
+          ) && (old_word[active_bank] != new_word[active_bank] ||
+                (old_word[active_bank] && old_word[437:2] != new_word[437:2])))
+        fail($sformatf(
+             "%s: write changes slot %0d of reachable bucket %0d", where, op.ram - 20, op.addr));
+    end
+    play(op);
+  endfunction
+
+  // ==========================================================================
   // Keys
   // ==========================================================================
   function automatic bit [127:0] fit_prefix(bit [127:0] address, bit [127:0] prefix, int length,
@@ -370,12 +421,14 @@ module tb_lkp_acl_tables;
     foreach (live[id]) live_ids.push_back(id);
     if (default_family >= 0) model.set_default(commit_index + 1, default_family[0], default_action);
 
-    for (int i = 0; i < visible; i++) play(ops[i]);
+    mark_reachable();
+    for (int i = 0; i < visible; i++) play_hidden(where, ops[i]);
     check_view({where, ", staged"}, !active_bank, commit_index + 1, keys);
     check_view({where, ", before commit"}, active_bank, commit_index, keys);
     play(ops[visible]);
     check_view({where, ", after commit"}, active_bank, launched, keys);
-    for (int i = visible + 1; i < ops.size(); i++) play(ops[i]);
+    mark_reachable();
+    for (int i = visible + 1; i < ops.size(); i++) play_hidden(where, ops[i]);
     check_view({where, ", after follow-up"}, active_bank, launched, keys);
     check_view({where, ", standby after follow-up"}, !active_bank, launched, keys / 2);
   endfunction
@@ -534,6 +587,10 @@ module tb_lkp_acl_tables;
     manager.usage(words);
     $display("peak after %0d changes: %0d buckets, level words %0d %0d %0d %0d %0d %0d %0d %0d",
              changes, words[20], words[24], words[25], words[26], words[27], words[28], words[29],
+             words[30], words[31]);
+    manager.usage_now(words);
+    $display("in use at the end: %0d buckets, level words %0d %0d %0d %0d %0d %0d %0d %0d",
+             words[20], words[24], words[25], words[26], words[27], words[28], words[29],
              words[30], words[31]);
     $display("%0d lookups checked, %0d commands, %0d live rules, %0d changes refused", checked,
              launched, live.num(), refusals);
