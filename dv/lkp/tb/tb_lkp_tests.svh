@@ -1230,6 +1230,10 @@ endtask
 task automatic acl_update(lkp_rule_t added[$], bit [11:0] removed[$]);
   lkp_op_t ops[$];
   rp_lkp_tb_full_update update = new(full.model);
+
+  // Route changes commit too, and each commit flips the bank the ACL
+  // manager stages into
+  full.acl.set_active(active_bank);
   full.acl.change(added, removed, ops);
   update.rule_add = added;
   update.rule_remove = removed;
@@ -1240,6 +1244,7 @@ endtask
 task automatic acl_set_default(bit family, bit [15:0] action);
   lkp_op_t ops[$];
   rp_lkp_tb_full_update update = new(full.model);
+  full.acl.set_active(active_bank);
   full.acl.set_default(family, action, ops);
   update.set_default[family] = 1;
   update.default_action[family] = action;
