@@ -510,7 +510,7 @@ package rp_lkp_acl_pkg;
     int               serials;
 
     // State of the change being built
-    rp_lkp_acl_node   homeless       [ $];
+    rp_lkp_acl_node   unplaced       [ $];
     int               staged_slot    [ $];
     int               staged_addr    [ $];
     rp_lkp_acl_entry  staged_entry   [ $];
@@ -684,12 +684,12 @@ package rp_lkp_acl_pkg;
 
     // New buckets for leaves that lost theirs, packed in tree order so that
     // neighbouring leaves share one bucket where their contents fit together
-    function void place_homeless(ref lkp_op_t ops[$]);
+    function void place_leaves(ref lkp_op_t ops[$]);
       rp_lkp_acl_bucket open;
       rp_lkp_acl_entry  open_set[$];
 
-      foreach (homeless[i]) begin
-        rp_lkp_acl_node leaf = homeless[i];
+      foreach (unplaced[i]) begin
+        rp_lkp_acl_node leaf = unplaced[i];
         rp_lkp_acl_entry joined[$];
 
         joined = open_set;
@@ -711,7 +711,7 @@ package rp_lkp_acl_pkg;
         open.users.push_back(leaf);
       end
       if (open != null) fill_bucket(open, open_set, ops);
-      homeless.delete();
+      unplaced.delete();
     endfunction
 
     function void fill_bucket(rp_lkp_acl_bucket bucket, rp_lkp_acl_entry set[$],
@@ -882,7 +882,7 @@ package rp_lkp_acl_pkg;
       contents(list, node.care, node.value, SLOTS + 1, node.content);
       if (node.content.size() <= SLOTS) begin
         node.cut = 0;
-        if (node.content.size() > 0) homeless.push_back(node);
+        if (node.content.size() > 0) unplaced.push_back(node);
         return;
       end
       if (node.level >= levels - 1 || !choose_cut(
@@ -991,7 +991,7 @@ package rp_lkp_acl_pkg;
     // ------------------------------------------------------------------------
     function bit trial(rp_lkp_acl_entry list[$], acl_key_t care, acl_key_t value, int level);
       rp_lkp_acl_node node = new();
-      int             waiting = homeless.size();
+      int             waiting = unplaced.size();
       bit             held_failed = failed;
       string          held_failure = failure;
 
@@ -1003,7 +1003,7 @@ package rp_lkp_acl_pkg;
       failed      = 0;
       build_node(node, list);
       trying = 0;
-      while (homeless.size() > waiting) void'(homeless.pop_back());
+      while (unplaced.size() > waiting) void'(unplaced.pop_back());
       trial   = !failed;
       failed  = held_failed;
       failure = held_failure;
@@ -1060,7 +1060,7 @@ package rp_lkp_acl_pkg;
       rp_lkp_acl_entry  whole        [2]   [$];
 
       refused = 0;
-      homeless.delete();
+      unplaced.delete();
       staged_slot.delete();
       staged_addr.delete();
       staged_entry.delete();
@@ -1198,7 +1198,7 @@ package rp_lkp_acl_pkg;
           end
           foreach (movers[i]) begin
             leave_bucket(movers[i]);
-            homeless.push_back(movers[i]);
+            unplaced.push_back(movers[i]);
           end
           wanted.delete();
           foreach (bucket.users[i]) merge(wanted, bucket.users[i].content);
@@ -1213,9 +1213,9 @@ package rp_lkp_acl_pkg;
 
         if (below_any(leaf, chosen) || leaf.bucket != null) continue;
         if (leaf.content.size() > SLOTS) build_node(leaf, leaf.full);
-        else if (leaf.content.size() > 0 && !node_listed(leaf, homeless)) homeless.push_back(leaf);
+        else if (leaf.content.size() > 0 && !node_listed(leaf, unplaced)) unplaced.push_back(leaf);
       end
-      place_homeless(ops);
+      place_leaves(ops);
 
       // Path copies and roots
       for (int family = 0; family < 2; family++) begin
