@@ -466,7 +466,9 @@ module tb_lkp;
     if (errors != 0) begin
       $display("TEST FAILED: %0d testbench errors, %0d result mismatches", errors,
                u_results.mismatches);
-      $error("test %s failed", test_name);
+      // A message rather than $error, so that Verilator still writes the
+      // coverage of a failing run
+      $display("ERROR: test %s failed", test_name);
     end else begin
       $display("TEST PASSED");
     end
@@ -479,7 +481,7 @@ module tb_lkp;
     wait (cycle > 0);
     while (cycle < watchdog_limit) @(posedge clk);
     $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
-    $error("watchdog");
+    $display("ERROR: watchdog");
     $finish;
   end
 
