@@ -131,15 +131,11 @@ module rp_lkp_csr #(
     input integer ram;
     begin
       ram_words = 32'd0;
-      if (ram < `RP_LKP_MAX_TRIE) begin
-        if (ram < TRIE_LEVELS) ram_words = TRIE_DEPTHS[32*ram+:32];
-      end else if (ram == RAM_RESULT) begin
-        ram_words = RESULT_DEPTH;
-      end else if (ram >= RAM_SLOT0 && ram < RAM_SLOT0 + `RP_LKP_SLOTS) begin
-        ram_words = BUCKETS;
-      end else if (ram >= RAM_ACL0) begin
-        if (ram - RAM_ACL0 < ACL_LEVELS) ram_words = ACL_DEPTHS[32*(ram-RAM_ACL0)+:32];
-      end
+      if (ram < TRIE_LEVELS) ram_words = TRIE_DEPTHS[32*ram+:32];
+      else if (ram == RAM_RESULT) ram_words = RESULT_DEPTH;
+      else if (ram >= RAM_SLOT0 && ram < RAM_SLOT0 + `RP_LKP_SLOTS) ram_words = BUCKETS;
+      else if (ram >= RAM_ACL0 && ram < RAM_ACL0 + ACL_LEVELS)
+        ram_words = ACL_DEPTHS[32*(ram-RAM_ACL0)+:32];
     end
   endfunction
 
