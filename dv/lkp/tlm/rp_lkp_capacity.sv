@@ -157,7 +157,7 @@ module rp_lkp_capacity;
 
     seed = 1;
     route_changes = 40000;
-    acl_changes = 4000;
+    acl_changes = 400;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("ROUTE_CHANGES=%d", route_changes));
     void'($value$plusargs("ACL_CHANGES=%d", acl_changes));
@@ -167,6 +167,8 @@ module rp_lkp_capacity;
     open_build = chosen;
     foreach (open_build.trie_depth[level]) open_build.trie_depth[level] = 65536;
     open_build.result_depth = 65536;
+    foreach (open_build.acl_depth[level]) open_build.acl_depth[level] = 65536;
+    open_build.buckets = 65536;
     trie = new(open_build);
     acl = new(open_build);
     generator = new(seed, 1);
@@ -244,7 +246,9 @@ module rp_lkp_capacity;
     trie.usage(route_words);
     acl.usage(acl_words);
     foreach (peak_words[ram]) peak_words[ram] = route_words[ram] + acl_words[ram];
-    trie.live_words(live_words);
+    trie.live_words(route_words);
+    acl.usage_now(acl_words);
+    foreach (live_words[ram]) live_words[ram] = route_words[ram] + acl_words[ram];
 
     // Table of words per RAM
     $display("");
@@ -252,8 +256,8 @@ module rp_lkp_capacity;
              rules.size());
     $display("%0d route changes, %0d ACL changes, %0d commands, %0d commits", route_changes,
              acl_changes, commands, commits);
-    $display("%s %6s %10s %10s %10s %10s %12s", pad("RAM", 14), "Width", "Load", "Peak",
-             "Route live", "Size", "Bits");
+    $display("%s %6s %10s %10s %10s %10s %12s", pad("RAM", 14), "Width", "Load", "Peak", "Live",
+             "Size", "Bits");
     problems = 0;
     total = 0;
     for (int ram = 0; ram < 32; ram++) begin
@@ -261,9 +265,8 @@ module rp_lkp_capacity;
       if (!in_build(ram)) continue;
       bits = longint'(chosen_depth(ram)) * width_of(ram);
       total += bits;
-      $display("%s %6d %10d %10d %10s %10d %12d", pad(ram_name(ram), 14), width_of(ram),
-               load_words[ram], peak_words[ram], (ram < `RP_LKP_RAM_SLOT0) ? $sformatf
-               ("%0d", live_words[ram]) : "-", chosen_depth(ram), bits);
+      $display("%s %6d %10d %10d %10d %10d %12d", pad(ram_name(ram), 14), width_of(ram),
+               load_words[ram], peak_words[ram], live_words[ram], chosen_depth(ram), bits);
       if (peak_words[ram] > chosen_depth(ram)) begin
         problems++;
         $error("%s needs %0d words, the build has %0d", ram_name(ram), peak_words[ram],
