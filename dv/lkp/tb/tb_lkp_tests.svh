@@ -1271,9 +1271,11 @@ task automatic random_acl_change();
   lkp_rule_t added[$];
   bit [11:0] removed[$];
   int pick;
-  case ($urandom % 3)
+  int kind = $urandom % 3;
+  if (kind == 2 && removed_rules.size() == 0) kind = 0;
+  if (kind != 2 && loaded_rules.size() == 0) kind = 2;
+  case (kind)
     0: begin
-      if (loaded_rules.size() == 0) return;
       pick = $urandom % loaded_rules.size();
       removed.push_back(loaded_rules[pick].id);
       loaded_rules[pick].action = 16'($urandom);
@@ -1281,14 +1283,12 @@ task automatic random_acl_change();
       added.push_back(loaded_rules[pick]);
     end
     1: begin
-      if (loaded_rules.size() == 0) return;
       pick = $urandom % loaded_rules.size();
       removed.push_back(loaded_rules[pick].id);
       removed_rules.push_back(loaded_rules[pick]);
       loaded_rules.delete(pick);
     end
     default: begin
-      if (removed_rules.size() == 0) return;
       pick = $urandom % removed_rules.size();
       added.push_back(removed_rules[pick]);
       loaded_rules.push_back(removed_rules[pick]);
