@@ -315,14 +315,135 @@ prefix and rule, allocates words per RAM and reports the words used.
 6.1 Generators
 --------------
 
-The route and ACL generators are defined by the testbench's table manager
-with their settings stated here. Results of the study, the words used per RAM
-and the sizes chosen with room for copy-on-write, are given in section 6.2.
+The route generator gives every VRF the same campus plan. IPv4 prefixes sit
+under four /16 blocks drawn from 10.0.0.0/8, and IPv6 prefixes under one /32
+site prefix drawn from 2001::/16 with four /40 building prefixes. Subnets come
+in runs of consecutive prefixes, as addresses are handed out building by
+building. Every prefix carries random route data. The default tables are drawn
+with seed 1, and the random changes of section 6.2 add spare routes of the same
+plan, drawn with another seed.
+
+The IPv4 prefixes of the default tables are listed below.
+
+.. table:: IPv4 prefixes
+
+   ============  =======  =====  ====================================================
+   Length        Per VRF  Total  Placement
+   ============  =======  =====  ====================================================
+   /0            1        16     Root entry
+   /16           4        64     Campus blocks
+   /20 to /23    41       656    Building summaries inside the blocks
+   /24           608      9728   Access subnets in runs of 4 to 32 inside the blocks
+   /25 to /29    24       384    Access subnets split further
+   /30           24       384    Point-to-point links in two infrastructure /24s
+   /31           48       768    Point-to-point links in the same /24s
+   /32           274      4384   110 loopbacks in runs of 8 to 24 in one /24, and
+                                 164 host routes, 1 to 6 in each of some access subnets
+   All           1024     16384
+   ============  =======  =====  ====================================================
+
+The IPv6 prefixes of the default tables are listed below. No prefix is longer
+than /64.
+
+.. table:: IPv6 prefixes
+
+   ===============  =======  =====  ================================================
+   Length           Per VRF  Total  Placement
+   ===============  =======  =====  ================================================
+   /0               1        16     Root entry
+   /32              1        16     Site prefix
+   /40              4        64     Building prefixes inside the site
+   /48              96       1536   Networks in runs of 4 to 16 under the buildings
+   /52, /56, /60    23       368    Aggregates inside the networks
+   /64              131      2096   VLAN subnets in runs of 1 to 16 in the networks
+   All              256      4096
+   ===============  =======  =====  ================================================
+
+The ACL generator draws 1,024 rules, a quarter of them IPv6, for a campus of
+16 buildings with 64 VLANs each (user subnets of /24 or /64), with server and
+management subnets in aggregates of their own. No two rules match the same set
+of keys. The first four rules each block one port towards the user aggregate
+(10.16.0.0/12). The other rules are drawn by kind with the shares below.
+
+.. table:: ACL rule kinds
+
+   ========  =====  ===========================================================
+   Kind      Share  Match
+   ========  =====  ===========================================================
+   Service   40%    VLAN to a server host or subnet, one TCP or UDP port
+   Protect   13%    Any source to one service of a server host
+   Host      8%     Host pair, any protocol
+   Range     9%     VLAN to a server subnet on a port range
+   Building  6%     Building to building, any protocol
+   ICMP      7%     Echo from a VLAN to a server subnet
+   Voice     6%     Voice VLAN to the call servers, UDP port range and DSCP
+   SYN       4%     TCP connection opens from a building to a server subnet
+   Port      7%     Management access by ingress port or group of ports
+   ========  =====  ===========================================================
 
 6.2 Results
 -----------
 
-The study is run by ``make lkp-capacity``.
+The study loads the default tables through the table managers of the
+testbench, then makes 40,000 random route changes and, after every hundredth,
+one random ACL change. One route change in ten rewrites the data of a loaded
+prefix. The others remove a random loaded prefix or add a spare one, so the
+table stays at its loaded size. An ACL change removes one rule and adds a spare
+rule with a new rule ID and priority, whose match set no live rule has. Every
+change is made as the block needs it, by copy-on-write with one switching write
+for a route and by staged slots and a commit for an ACL rule, so the peak
+includes the words that both copies hold during a change.
+
+Each manager allocates the words of a RAM from its free words, which merge as
+they are freed, and takes new words above the used region only when no free run
+fits. The words used by a RAM are its highest allocated address plus one, which
+is the least size that holds the tables. The trie and result sizes are the
+peak words used plus at least a quarter, rounded up to a multiple of 256 words
+(64 or 128 for the smallest levels). The slot RAMs keep the 1,024 buckets of
+the architecture.
+
+The words used with seed 1 and the default sizes are listed below. Seeds 2 and
+3 give trie and result peaks within 3% of these, and ACL level peaks within 20%.
+
+.. table:: Words used per RAM, seed 1
+
+   ================  =====  ======  ======  ======  =========
+   RAM               Width  Load    Peak    Size    Bits
+   ================  =====  ======  ======  ======  =========
+   Trie level 0      222    32      32      64      14208
+   Trie level 1      222    32      32      128     28416
+   Trie level 2      222    71      71      256     56832
+   Trie level 3      222    301     301     768     170496
+   Trie level 4      222    1179    1896    2560    568320
+   Trie level 5      222    3856    5061    7168    1591296
+   Trie level 6      222    68      68      256     56832
+   Trie level 7      222    126     232     512     113664
+   Trie level 8      222    538     902     1280    284160
+   Trie level 9      222    492     778     1024    227328
+   Trie level 10     222    374     697     1280    284160
+   Route result      16     20459   23331   28672   458752
+   Slot RAM 0..3     438    356     680     1024    1794048
+   ACL level 0       30     2       4       64      1920
+   ACL level 1       30     12      24      1024    30720
+   ACL level 2       30     54      108     2048    61440
+   ACL level 3       30     364     732     2048    61440
+   ACL level 4       30     122     368     2048    61440
+   ACL level 5       30     26      210     2048    61440
+   ACL level 6       30     32      84      2048    61440
+   ACL level 7       30     44      124     2048    61440
+   All                                              6049792
+   ================  =====  ======  ======  ======  =========
+
+The default build holds 6,049,792 bits (5.77 Mbit) of table RAM, within the
+budget of 6 Mbit (6,291,456 bits). The study is run by ``make lkp-capacity``,
+which prints this table and fails if a peak exceeds its RAM or the total
+exceeds the budget.
+
+The decision tree does not return to its loaded size under changes. In a run
+of 1,000 random ACL changes the live buckets rose from 360 to 665, and the peak
+reached 1,039, more than the 1,024 buckets of the default build. Software must
+therefore rebuild a family's tree from its rule list before its buckets run
+short.
 
 7 Reset and Power
 =================
