@@ -192,22 +192,22 @@ root bank is set. A slot matches the key when every condition below holds.
 
 .. table:: Slot match conditions
 
-   ===============  ==================================================================
-   Field            Condition
-   ===============  ==================================================================
-   Family           Equal to the key's family
-   Source prefix    The top SLEN bits of the key's source address equal those of
-                    the slot (bits 31:0 for IPv4, 127:0 for IPv6; a length above
-                    32 or 128 acts as 32 or 128)
-   Destination      The same rule with DLEN
-   Protocol         (key & PMASK) == (PROTO & PMASK)
-   Source port      SPLO <= key sport <= SPHI
-   Destination port DPLO <= key dport <= DPHI
-   L4 required      If L4REQ is 1, the key's L4 valid is 1
-   DSCP             (key & DMASK) == (DSCP & DMASK)
-   TCP flags        (key & FMASK) == (FLAGS & FMASK)
-   Ingress port     (key & PTMASK) == (PORT & PTMASK)
-   ===============  ==================================================================
+   ================  ==================================================================
+   Field             Condition
+   ================  ==================================================================
+   Family            Equal to the key's family
+   Source prefix     The top SLEN bits of the key's source address equal those of
+                     the slot (bits 31:0 for IPv4, 127:0 for IPv6; a length above
+                     32 or 128 acts as 32 or 128)
+   Destination       The same rule with DLEN
+   Protocol          (key & PMASK) == (PROTO & PMASK)
+   Source port       SPLO <= key sport <= SPHI
+   Destination port  DPLO <= key dport <= DPHI
+   L4 required       If L4REQ is 1, the key's L4 valid is 1
+   DSCP              (key & DMASK) == (DSCP & DMASK)
+   TCP flags         (key & FMASK) == (FLAGS & FMASK)
+   Ingress port      (key & PTMASK) == (PORT & PTMASK)
+   ================  ==================================================================
 
 Among the live matching slots the one with the lowest priority value wins, and
 equal priorities go to the lower rule ID. The result then carries
