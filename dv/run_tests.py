@@ -204,7 +204,9 @@ def run_verilator_test(test, builds, root, log_dir, timeout, build_timeout, cove
         if os.path.exists(data):
             os.remove(data)
         words.append(f"+verilator+coverage+file+{data}")
-    code, _, output = run_command(words, root, log_path, timeout)
+    usage = {}
+    code, _, output = run_command(words, root, log_path, timeout, usage)
+    result["cpu"] = usage.get("cpu", 0.0)
     result["reason"] = judge(code, output, timeout)
     result["timeout"] = code is None
     result["seconds"] = time.monotonic() - start
