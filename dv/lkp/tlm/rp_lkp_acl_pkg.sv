@@ -359,6 +359,46 @@ package rp_lkp_acl_pkg;
       );
     endfunction
 
+    // Every key of the region that matches the other rule matches this one
+    // too. The port test asks for the whole span that the other rule can
+    // take in the region, which is enough, though not always needed.
+    function bit shadows(rp_lkp_acl_entry other, acl_key_t region_care, acl_key_t region_value);
+      acl_key_t cube = care & ~port_bits();
+      acl_key_t both_care = (other.care | region_care) & ~port_bits();
+      acl_key_t both_value = (other.value & other.care) | (region_value & region_care);
+
+      if ((cube & ~both_care) != '0) return 0;
+      if (((value ^ both_value) & cube) != '0) return 0;
+      if (!ranged) return 1;
+      if (!span_inside(
+              region_care[AK_SPORT+:16],
+              region_value[AK_SPORT+:16],
+              other.rule.sport_lo,
+              other.rule.sport_hi,
+              rule.sport_lo,
+              rule.sport_hi
+          ))
+        return 0;
+      return span_inside(
+          region_care[AK_DPORT+:16],
+          region_value[AK_DPORT+:16],
+          other.rule.dport_lo,
+          other.rule.dport_hi,
+          rule.dport_lo,
+          rule.dport_hi
+      );
+    endfunction
+
+    static function bit span_inside(bit [15:0] region_care, bit [15:0] region_value, bit [15:0] low,
+                                    bit [15:0] high, bit [15:0] outer_low, bit [15:0] outer_high);
+      bit [15:0] region_low = region_value & region_care;
+      bit [15:0] region_high = region_value | ~region_care;
+
+      if (region_low > low) low = region_low;
+      if (region_high < high) high = region_high;
+      return low > high || (outer_low <= low && high <= outer_high);
+    endfunction
+
     static function acl_key_t port_bits();
       acl_key_t bits = '0;
 
@@ -618,13 +658,18 @@ package rp_lkp_acl_pkg;
       list.insert(low, entry);
     endfunction
 
-    // Bucket contents of a region: the first rule that covers the whole
-    // region shadows every rule after it
+    // Bucket contents of a region in priority order. A rule is left out
+    // where one kept before it matches every key of the region that it
+    // matches, and a rule that covers the whole region ends the list.
     static function void contents(input rp_lkp_acl_entry full[$], input acl_key_t care,
                                   input acl_key_t value, input int limit,
                                   ref rp_lkp_acl_entry result[$]);
       result.delete();
       foreach (full[i]) begin
+        bit shadowed = 0;
+
+        foreach (result[k]) shadowed |= result[k].shadows(full[i], care, value);
+        if (shadowed) continue;
         result.push_back(full[i]);
         if (result.size() >= limit) break;
         if (full[i].covers(care, value)) break;

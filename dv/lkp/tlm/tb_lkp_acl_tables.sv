@@ -18,6 +18,7 @@ module tb_lkp_acl_tables;
   int                        rule_seed;
   int                        load_rules;
   int                        chunk;
+  int                        random_prio;
   int                        errors;
   int unsigned               checked;
   int unsigned               refusals;
@@ -466,7 +467,7 @@ module tb_lkp_acl_tables;
     if ($urandom % 4 != 0) begin
       do rule.id = 12'(1 + $urandom % 4095); while (live.exists(rule.id));
     end
-    if ($urandom % 4 == 0) rule.prio = 16'($urandom % 60000);
+    if ($urandom % 100 < random_prio) rule.prio = 16'($urandom % 60000);
     rule.action = 16'($urandom);
     return rule;
   endfunction
@@ -541,6 +542,7 @@ module tb_lkp_acl_tables;
     if (!$value$plusargs("RULE_SEED=%d", rule_seed)) rule_seed = 1;
     if (!$value$plusargs("LOAD_RULES=%d", load_rules)) load_rules = GEN_RULES;
     if (!$value$plusargs("CHUNK=%d", chunk)) chunk = GEN_RULES;
+    if (!$value$plusargs("RANDOM_PRIO=%d", random_prio)) random_prio = 25;
 
     build.vrfs         = 16;
     build.trie_levels  = 11;
