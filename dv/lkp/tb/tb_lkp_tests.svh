@@ -553,13 +553,19 @@ task automatic test_pslverr();
     logic [31:0] rdata;
     bit err;
     int waits;
-    u_apb.read(`RP_LKP_REG_STAGE + 12'd8, earlier);
+    earlier = $urandom;
+    u_apb.write(`RP_LKP_REG_STAGE + 12'd8, earlier);
+    stage_known[2] = 0;
     @(posedge clk);
     #(0.2ns);
     rst_n = 1'b0;
     wait_cycles(3);
+
+    // The edge that ends the setup phase samples rst_n low, and the access
+    // phase is the first cycle after reset
     fork
       begin
+        @(posedge clk);
         #(0.2ns);
         rst_n = 1'b1;
       end
