@@ -534,6 +534,7 @@ module tb_lkp_acl_tables;
     lkp_rule_t          rules     [ $];
     bit          [11:0] none      [ $];
     lkp_rule_t          none_rules[ $];
+    int unsigned        load_ops;
     int unsigned        words     [32];
 
     if (!$value$plusargs("CHANGES=%d", changes)) changes = 300;
@@ -559,11 +560,12 @@ module tb_lkp_acl_tables;
     generate_rules(rule_seed, rules);
     while (rules.size() > load_rules) void'(rules.pop_back());
     for (int first = 0; first < rules.size(); first += chunk) begin
-      lkp_rule_t part[$];
+      automatic lkp_rule_t part[$];
 
       for (int i = first; i < first + chunk && i < rules.size(); i++) part.push_back(rules[i]);
       ops.delete();
       manager.change(part, none, ops);
+      load_ops += ops.size();
       if (manager.failed || manager.refused)
         fail($sformatf("default load: the manager failed: %s", manager.failure));
       apply($sformatf("default load from rule %0d", first), ops, part, none, -1, 0);
@@ -578,8 +580,8 @@ module tb_lkp_acl_tables;
     check_view("default load", active_bank, launched, load_keys);
     manager.usage(words);
     $display("default load: %0d ops, %0d buckets, level words %0d %0d %0d %0d %0d %0d %0d %0d",
-             ops.size(), words[20], words[24], words[25], words[26], words[27], words[28],
-             words[29], words[30], words[31]);
+             load_ops, words[20], words[24], words[25], words[26], words[27], words[28], words[29],
+             words[30], words[31]);
 
     // Random changes
     generate_rules(rule_seed + 1, pool);
