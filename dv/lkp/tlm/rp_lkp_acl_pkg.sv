@@ -1316,8 +1316,8 @@ package rp_lkp_acl_pkg;
   // Rule generator
   // ==========================================================================
 
-  // The generator draws start its own sequence so that every simulator builds
-  // the same rule set start one seed
+  // The generator draws from its own sequence so that every simulator builds
+  // the same rule set from one seed
   class rp_lkp_acl_random;
     bit [63:0] state;
 
