@@ -32,6 +32,8 @@ module rp_lkp_capacity;
   int unsigned commits;
   int unsigned commands;
   int unsigned refusals;
+  int loaded_routes;
+  int loaded_rules;
 
   // ==========================================================================
   // Route list kept for the random changes
@@ -139,44 +141,37 @@ module rp_lkp_capacity;
   endfunction
 
   // ==========================================================================
-  // Study
+  // One load and its random changes
   // ==========================================================================
-  initial begin
+  function automatic void run(lkp_build_t build, int seed, int route_changes, int acl_changes,
+                              output int unsigned load_words[32],
+                              output int unsigned peak_words[32],
+                              output int unsigned live_words[32]);
     lkp_route_t routes[$];
     lkp_rule_t rules[$];
-    int unsigned load_words[32];
     int unsigned route_words[32];
     int unsigned acl_words[32];
-    int unsigned peak_words[32];
-    int unsigned live_words[32];
-    int seed;
-    int route_changes;
-    int acl_changes;
-    int problems;
-    longint total;
 
-    seed = 1;
-    route_changes = 40000;
-    acl_changes = 400;
-    void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("ROUTE_CHANGES=%d", route_changes));
-    void'($value$plusargs("ACL_CHANGES=%d", acl_changes));
-
-    // Open build, so that every peak is seen
-    chosen = lkp_default_build();
-    open_build = chosen;
-    foreach (open_build.trie_depth[level]) open_build.trie_depth[level] = 65536;
-    open_build.result_depth = 65536;
-    foreach (open_build.acl_depth[level]) open_build.acl_depth[level] = 65536;
-    open_build.buckets = 65536;
-    trie = new(open_build);
-    acl = new(open_build);
+    present.delete();
+    present_index.delete();
+    spares.delete();
+    rule_ids.delete();
+    live_rules.delete();
+    signatures.delete();
+    spare_rules.delete();
+    commits = 0;
+    commands = 0;
+    refusals = 0;
+    trie = new(build);
+    acl = new(build);
     generator = new(seed, 1);
     random = new(seed + 3000);
 
     // Default load
     generate_routes(seed, routes);
     generate_rules(seed, rules);
+    loaded_routes = routes.size();
+    loaded_rules  = rules.size();
     foreach (routes[i]) begin
       route_change(routes[i], 1);
       keep(routes[i]);
@@ -187,7 +182,7 @@ module rp_lkp_capacity;
     acl.usage(acl_words);
     foreach (load_words[ram]) load_words[ram] = route_words[ram] + acl_words[ram];
 
-    // Random changes, about ten route changes to one ACL change
+    // Random route changes with ACL changes spread among them
     generate_rules(seed + 1, spare_rules);
     generator.generate_all(spares);
     for (int i = 0; i < route_changes; i++) begin
@@ -236,7 +231,7 @@ module rp_lkp_capacity;
             match_key(rule)
         ));
         spare_rules.delete(which);
-        rule.prio = 16'(random.below(60000));
+        if (random.below(4) == 0) rule.prio = 16'(random.below(60000));
         do rule.id = 12'(1 + random.below(4095)); while (live_rules.exists(rule.id));
         take_rule(rule);
         added.push_back(rule);
@@ -249,16 +244,55 @@ module rp_lkp_capacity;
     trie.live_words(route_words);
     acl.usage_now(acl_words);
     foreach (live_words[ram]) live_words[ram] = route_words[ram] + acl_words[ram];
+  endfunction
+
+  // ==========================================================================
+  // Study
+  // ==========================================================================
+  initial begin
+    int unsigned load_words[32];
+    int unsigned peak_words[32];
+    int unsigned live_words[32];
+    int unsigned fit_load[32];
+    int unsigned fit_peak[32];
+    int unsigned fit_live[32];
+    int seed;
+    int route_changes;
+    int acl_changes;
+    int problems;
+    longint total;
+
+    seed = 1;
+    route_changes = 40000;
+    acl_changes = 400;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("ROUTE_CHANGES=%d", route_changes));
+    void'($value$plusargs("ACL_CHANGES=%d", acl_changes));
+
+    // Open build first, so that every peak is seen, then the default build,
+    // which must take the same changes with no failure
+    chosen = lkp_default_build();
+    open_build = chosen;
+    foreach (open_build.trie_depth[level]) open_build.trie_depth[level] = 65536;
+    open_build.result_depth = 65536;
+    foreach (open_build.acl_depth[level]) open_build.acl_depth[level] = 65536;
+    open_build.buckets = 65536;
+    run(open_build, seed, route_changes, acl_changes, load_words, peak_words, live_words);
+    problems = (trie.failures != 0 || acl.failed || refusals != 0);
+    run(chosen, seed, route_changes, acl_changes, fit_load, fit_peak, fit_live);
+    $display(
+        "Default build: %0d route allocation failures, %0d ACL failures, %0d refused ACL changes",
+        trie.failures, acl.failed, refusals);
+    if (trie.failures != 0 || acl.failed || refusals != 0) problems++;
 
     // Table of words per RAM
     $display("");
-    $display("Capacity study, seed %0d: %0d routes loaded, %0d rules loaded", seed, routes.size(),
-             rules.size());
+    $display("Capacity study, seed %0d: %0d routes and %0d rules loaded", seed, loaded_routes,
+             loaded_rules);
     $display("%0d route changes, %0d ACL changes, %0d commands, %0d commits", route_changes,
              acl_changes, commands, commits);
     $display("%s %6s %10s %10s %10s %10s %12s", pad("RAM", 14), "Width", "Load", "Peak", "Live",
              "Size", "Bits");
-    problems = 0;
     total = 0;
     for (int ram = 0; ram < 32; ram++) begin
       longint bits;
@@ -279,7 +313,6 @@ module rp_lkp_capacity;
       problems++;
       $error("table RAM over the budget");
     end
-    if (trie.failures != 0 || acl.failed || refusals != 0) problems++;
     if (problems == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
