@@ -78,14 +78,16 @@ module rp_lkp_capacity;
     count_ops(ops, 1);
   endfunction
 
-  function automatic void acl_change(lkp_rule_t added[$], bit [11:0] removed[$]);
+  function automatic bit acl_change(lkp_rule_t added[$], bit [11:0] removed[$]);
     lkp_op_t ops[$];
     acl.change(added, removed, ops);
     if (acl.refused) begin
       refusals++;
       $error("ACL manager refused a change");
+      return 0;
     end
     count_ops(ops, 0);
+    return 1;
   endfunction
 
   // ==========================================================================
@@ -176,7 +178,7 @@ module rp_lkp_capacity;
       route_change(routes[i], 1);
       keep(routes[i]);
     end
-    acl_change(rules, rule_ids);
+    void'(acl_change(rules, rule_ids));
     foreach (rules[i]) take_rule(rules[i]);
     trie.usage(route_words);
     acl.usage(acl_words);
@@ -215,27 +217,31 @@ module rp_lkp_capacity;
         lkp_rule_t added[$];
         bit [11:0] removed[$];
         lkp_rule_t rule;
-        int which;
+        int out;
+        int spare;
 
         // One rule out to the spares, one spare in with a new ID
-        which = random.below(rule_ids.size());
-        removed.push_back(rule_ids[which]);
-        signatures.delete(match_key(live_rules[rule_ids[which]]));
-        spare_rules.push_back(live_rules[rule_ids[which]]);
-        live_rules.delete(rule_ids[which]);
-        rule_ids.delete(which);
+        out = random.below(rule_ids.size());
         do begin
-          which = random.below(spare_rules.size());
-          rule  = spare_rules[which];
+          spare = random.below(spare_rules.size());
+          rule  = spare_rules[spare];
         end while (signatures.exists(
             match_key(rule)
         ));
-        spare_rules.delete(which);
         if (random.below(4) == 0) rule.prio = 16'(random.below(60000));
         do rule.id = 12'(1 + random.below(4095)); while (live_rules.exists(rule.id));
-        take_rule(rule);
+        removed.push_back(rule_ids[out]);
         added.push_back(rule);
-        acl_change(added, removed);
+
+        // A refused change leaves the rule list as it was
+        if (acl_change(added, removed)) begin
+          spare_rules.delete(spare);
+          signatures.delete(match_key(live_rules[rule_ids[out]]));
+          spare_rules.push_back(live_rules[rule_ids[out]]);
+          live_rules.delete(rule_ids[out]);
+          rule_ids.delete(out);
+          take_rule(rule);
+        end
       end
     end
     trie.usage(route_words);
