@@ -270,7 +270,7 @@ module rp_lkp_capacity;
 
     seed = 1;
     route_changes = 40000;
-    acl_changes = 400;
+    acl_changes = 4000;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("ROUTE_CHANGES=%d", route_changes));
     void'($value$plusargs("ACL_CHANGES=%d", acl_changes));
