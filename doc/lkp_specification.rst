@@ -384,26 +384,32 @@ of keys. The first four rules each block one port towards the user aggregate
 6.2 Results
 -----------
 
-The study loads the default tables through the table managers of the
-testbench, then makes 40,000 random route changes and, after every hundredth,
-one random ACL change. One route change in ten rewrites the data of a loaded
-prefix. The others remove a random loaded prefix or add a spare one, so the
-table stays at its loaded size. An ACL change removes one rule and adds a spare
-rule with a new rule ID and priority, whose match set no live rule has. Every
-change is made as the block needs it, by copy-on-write with one switching write
-for a route and by staged slots and a commit for an ACL rule, so the peak
-includes the words that both copies hold during a change.
+The study loads the default tables through the table managers of the testbench,
+then makes 40,000 random route changes and, after every tenth, one random ACL
+change. One route change in ten rewrites the data of a loaded prefix. The
+others remove a random loaded prefix or add a spare one, so the table stays at
+its loaded size. An ACL change removes one rule and adds a spare rule with a
+new rule ID, whose match set no live rule has. One spare rule in four also gets
+a random priority. Every change is made as the block needs it, by copy-on-write
+with one switching write for a route and by staged slots and a commit for an
+ACL rule, so the peak includes the words that both copies hold during a change.
 
-Each manager allocates the words of a RAM from its free words, which merge as
+The route manager allocates the words of a RAM from free runs, which merge as
 they are freed, and takes new words above the used region only when no free run
-fits. The words used by a RAM are its highest allocated address plus one, which
-is the least size that holds the tables. The trie and result sizes are the
-peak words used plus at least a quarter, rounded up to a multiple of 256 words
-(64 or 128 for the smallest levels). The slot RAMs keep the 1,024 buckets of
-the architecture.
+fits. Its words used are the highest allocated address plus one, which is the
+least size that holds the tables. The ACL manager takes the first free run that
+fits and counts the peak of words in use. The study runs once on a build with
+every RAM at 65,536 words to find the peaks, then repeats the same changes on
+the default build, which must take them with no allocation failure and no
+refused change. The trie and result sizes are the peak words used plus at least
+a quarter, rounded up to a multiple of 256 words (64 or 128 for the smallest
+levels). The ACL level sizes are at least twice their peaks, because the shape
+of a decision tree depends more on the rule set than that of a trie on the
+prefixes. The slot RAMs keep the 1,024 buckets of the architecture.
 
 The words used with seed 1 and the default sizes are listed below. Seeds 2 and
-3 give trie and result peaks within 3% of these, and ACL level peaks within 20%.
+3 give trie, result and bucket peaks within 5% of these, and ACL level peaks
+within 15%.
 
 .. table:: Words used per RAM, seed 1
 
@@ -414,36 +420,35 @@ The words used with seed 1 and the default sizes are listed below. Seeds 2 and
    Trie level 1      222    32      32      128     28416
    Trie level 2      222    71      71      256     56832
    Trie level 3      222    301     301     768     170496
-   Trie level 4      222    1179    1896    2560    568320
-   Trie level 5      222    3856    5061    7168    1591296
+   Trie level 4      222    1179    1921    2560    568320
+   Trie level 5      222    3856    5184    7168    1591296
    Trie level 6      222    68      68      256     56832
    Trie level 7      222    126     232     512     113664
-   Trie level 8      222    538     902     1280    284160
-   Trie level 9      222    492     778     1024    227328
-   Trie level 10     222    374     697     1280    284160
-   Route result      16     20459   23331   28672   458752
-   Slot RAM 0..3     438    356     680     1024    1794048
+   Trie level 8      222    538     897     1280    284160
+   Trie level 9      222    492     783     1024    227328
+   Trie level 10     222    374     682     1280    284160
+   Route result      16     20459   23631   28672   458752
+   Slot RAM 0..3     438    356     734     1024    1794048
    ACL level 0       30     2       4       64      1920
-   ACL level 1       30     12      24      1024    30720
-   ACL level 2       30     54      108     2048    61440
-   ACL level 3       30     364     732     2048    61440
-   ACL level 4       30     122     368     2048    61440
-   ACL level 5       30     26      210     2048    61440
-   ACL level 6       30     32      84      2048    61440
-   ACL level 7       30     44      124     2048    61440
-   All                                              6049792
+   ACL level 1       30     12      24      256     7680
+   ACL level 2       30     54      86      512     15360
+   ACL level 3       30     364     454     1024    30720
+   ACL level 4       30     122     400     1024    30720
+   ACL level 5       30     26      342     1024    30720
+   ACL level 6       30     32      228     1024    30720
+   ACL level 7       30     44      200     1024    30720
+   All                                              5827072
    ================  =====  ======  ======  ======  =========
 
-The default build holds 6,049,792 bits (5.77 Mbit) of table RAM, within the
+The default build holds 5,827,072 bits (5.56 Mbit) of table RAM, within the
 budget of 6 Mbit (6,291,456 bits). The study is run by ``make lkp-capacity``,
-which prints this table and fails if a peak exceeds its RAM or the total
-exceeds the budget.
+which prints this table and fails if a peak exceeds its RAM, the default build
+fails a change or the total exceeds the budget. It takes about 20 seconds in
+the simulator.
 
-The decision tree does not return to its loaded size under changes. In a run
-of 1,000 random ACL changes the live buckets rose from 360 to 665, and the peak
-reached 1,039, more than the 1,024 buckets of the default build. Software must
-therefore rebuild a family's tree from its rule list before its buckets run
-short.
+Note that the decision tree does not return to its loaded size under changes.
+The live buckets rose from 356 at load to 729 after the 4,000 ACL changes,
+which the 1,024 buckets of the default build still hold.
 
 7 Reset and Power
 =================
