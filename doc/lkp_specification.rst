@@ -443,7 +443,7 @@ within 15%.
 The default build holds 5,827,072 bits (5.56 Mbit) of table RAM, within the
 budget of 6 Mbit (6,291,456 bits). The study is run by ``make lkp-capacity``,
 which prints this table and fails if a peak exceeds its RAM, the default build
-fails a change or the total exceeds the budget. It takes about 20 seconds in
+fails a change or the total exceeds the budget. It takes under 20 seconds in
 the simulator.
 
 Note that the decision tree does not return to its loaded size under changes.
