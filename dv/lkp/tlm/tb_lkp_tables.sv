@@ -99,7 +99,11 @@ module tb_lkp_tables;
     // ------------------------------------------------------------------------
     function void play(ref lkp_op_t ops[$], output int unsigned switch_index);
       int visible;
+      bit root_written;
+      bit committed;
       visible = 0;
+      root_written = 0;
+      committed = 0;
       switch_index = 0;
       foreach (ops[i]) begin
         lkp_op_t op;
@@ -110,6 +114,8 @@ module tb_lkp_tables;
           LKP_OP_ROOT: begin
             int unsigned root;
             if (op.visible) fail("root write marked visible");
+            if (committed) fail("root write after the commit of its change");
+            root_written = 1;
             root = (op.reg_offset & 12'h07F) / 4;
             if (op.reg_offset >= `RP_LKP_REG_RT_NODE && op.reg_offset < `RP_LKP_REG_RT_DEFAULT)
               root_node[!active][root] = op.reg_value;
@@ -123,6 +129,7 @@ module tb_lkp_tables;
             commands++;
             if (op.cmd_op == `RP_LKP_OP_COMMIT) begin
               if (!op.visible) fail("commit not marked visible");
+              committed = 1;
               commit();
             end else if (op.cmd_op == `RP_LKP_OP_WRITE) begin
               write(op.ram, op.addr, op.visible);
@@ -132,6 +139,7 @@ module tb_lkp_tables;
         endcase
       end
       if (visible != 1) fail($sformatf("change has %0d visible operations", visible));
+      if (root_written && !committed) fail("root write in a change without a commit");
     endfunction
 
     function void write(int unsigned ram, int unsigned address, bit visible);
