@@ -92,7 +92,7 @@ module rp_lkp_head_chk #(
   // ==========================================================================
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding >= 0 && outstanding <= CREDITS)
-  else $error("rp_lkp_head: %0d credits out of %0d", outstanding, CREDITS);
+  else $error("rp_lkp_head: %0d credits out of %0d", $sampled(outstanding), CREDITS);
 
   a_credit_empty :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding == CREDITS |-> !s_key_ready)
@@ -101,7 +101,7 @@ module rp_lkp_head_chk #(
   a_credit_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       outstanding < CREDITS && !(cmd_valid && passed == FORCE_WAIT - 1) |-> s_key_ready)
-  else $error("rp_lkp_head: key held back with %0d credits out", outstanding);
+  else $error("rp_lkp_head: key held back with %0d credits out", $sampled(outstanding));
 
   // ==========================================================================
   // Head slot
@@ -121,18 +121,21 @@ module rp_lkp_head_chk #(
   a_forced_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && passed == FORCE_WAIT - 1 |-> !s_key_ready && cmd_launch)
-  else $error("rp_lkp_head: no forced slot after %0d keys", passed);
+  else $error("rp_lkp_head: no forced slot after %0d keys", $sampled(passed));
 
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) passed <= FORCE_WAIT - 1)
-  else $error("rp_lkp_head: command passed by %0d keys", passed);
+  else $error("rp_lkp_head: command passed by %0d keys", $sampled(passed));
 
   // ==========================================================================
   // Slot outputs and update sequence
   // ==========================================================================
   a_seq_count :
   assert property (@(posedge clk) disable iff (!rst_n) update_seq == launches)
-  else $error("rp_lkp_head: update sequence %0d after %0d launches", update_seq, launches);
+  else
+    $error(
+        "rp_lkp_head: sequence %0d after %0d launches", $sampled(update_seq), $sampled(launches)
+    );
 
   a_slot_timing :
   assert property (@(posedge clk) disable iff (!rst_n || !started_reg)
@@ -143,14 +146,17 @@ module rp_lkp_head_chk #(
   a_seq_stamp :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_out_reg[0] |-> m_trie_seq == stamp_out_reg)
-  else $error("rp_lkp_head: key stamped %0d, expected %0d", m_trie_seq, stamp_out_reg);
+  else
+    $error(
+        "rp_lkp_head: key stamped %0d, expected %0d", $sampled(m_trie_seq), $sampled(stamp_out_reg)
+    );
 
   // ==========================================================================
   // Root banks
   // ==========================================================================
   a_bank :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == bank)
-  else $error("rp_lkp_head: active bank %0d, expected %0d", active_bank, bank);
+  else $error("rp_lkp_head: active bank %0d, expected %0d", $sampled(active_bank), $sampled(bank));
 
   a_root_write_commit :
   assert property (@(posedge clk) disable iff (!rst_n) root_we |-> !commit_slot_reg)

@@ -63,19 +63,19 @@ module rp_lkp_upd_chk #(
   // ==========================================================================
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE_DEPTH)
-  else $error("rp_lkp_upd: queue count %0d", queue_count);
+  else $error("rp_lkp_upd: queue count %0d", $sampled(queue_count));
 
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) == size)
-  else $error("rp_lkp_upd: queue count %0d, expected %0d", queue_count, size);
+  else $error("rp_lkp_upd: queue count %0d, expected %0d", $sampled(queue_count), $sampled(size));
 
   a_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid == (size != 0))
-  else $error("rp_lkp_upd: cmd_valid %0d with %0d entries", cmd_valid, size);
+  else $error("rp_lkp_upd: cmd_valid %0d with %0d entries", $sampled(cmd_valid), $sampled(size));
 
   a_ready :
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (size < QUEUE_DEPTH))
-  else $error("rp_lkp_upd: push_ready %0d with %0d entries", push_ready, size);
+  else $error("rp_lkp_upd: push_ready %0d with %0d entries", $sampled(push_ready), $sampled(size));
 
   a_push_full :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && size == QUEUE_DEPTH |->
@@ -91,7 +91,10 @@ module rp_lkp_upd_chk #(
 
   a_commit_queued :
   assert property (@(posedge clk) disable iff (!rst_n) commit_queued == has_commit)
-  else $error("rp_lkp_upd: commit_queued %0d, expected %0d", commit_queued, has_commit);
+  else
+    $error(
+        "rp_lkp_upd: commit_queued %0d, expected %0d", $sampled(commit_queued), $sampled(has_commit)
+    );
 
 endmodule
 
