@@ -146,7 +146,7 @@ module rp_lkp_capacity;
   // One load and its random changes
   // ==========================================================================
   function automatic void run(lkp_build_t build, int seed, int route_changes, int acl_changes,
-                              output int unsigned load_words[32],
+                              int rule_chunk, output int unsigned load_words[32],
                               output int unsigned peak_words[32],
                               output int unsigned live_words[32]);
     lkp_route_t routes[$];
@@ -178,8 +178,13 @@ module rp_lkp_capacity;
       route_change(routes[i], 1);
       keep(routes[i]);
     end
-    void'(acl_change(rules, rule_ids));
-    foreach (rules[i]) take_rule(rules[i]);
+    for (int first = 0; first < rules.size(); first += rule_chunk) begin
+      lkp_rule_t chunk[$];
+      bit [11:0] none[$];
+      for (int i = first; i < first + rule_chunk && i < rules.size(); i++)
+      chunk.push_back(rules[i]);
+      if (acl_change(chunk, none)) foreach (chunk[i]) take_rule(chunk[i]);
+    end
     trie.usage(route_words);
     acl.usage(acl_words);
     foreach (load_words[ram]) load_words[ram] = route_words[ram] + acl_words[ram];
@@ -265,15 +270,18 @@ module rp_lkp_capacity;
     int seed;
     int route_changes;
     int acl_changes;
+    int rule_chunk;
     int problems;
     longint total;
 
     seed = 1;
     route_changes = 40000;
     acl_changes = 4000;
+    rule_chunk = 1024;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("ROUTE_CHANGES=%d", route_changes));
     void'($value$plusargs("ACL_CHANGES=%d", acl_changes));
+    void'($value$plusargs("RULE_CHUNK=%d", rule_chunk));
 
     // Open build first, so that every peak is seen, then the default build,
     // which must take the same changes with no failure
@@ -283,9 +291,10 @@ module rp_lkp_capacity;
     open_build.result_depth = 65536;
     foreach (open_build.acl_depth[level]) open_build.acl_depth[level] = 65536;
     open_build.buckets = 65536;
-    run(open_build, seed, route_changes, acl_changes, load_words, peak_words, live_words);
+    run(open_build, seed, route_changes, acl_changes, rule_chunk, load_words, peak_words,
+        live_words);
     problems = (trie.failures != 0 || acl.failed || refusals != 0);
-    run(chosen, seed, route_changes, acl_changes, fit_load, fit_peak, fit_live);
+    run(chosen, seed, route_changes, acl_changes, rule_chunk, fit_load, fit_peak, fit_live);
     $display(
         "Default build: %0d route allocation failures, %0d ACL failures, %0d refused ACL changes",
         trie.failures, acl.failed, refusals);
