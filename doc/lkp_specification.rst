@@ -450,6 +450,12 @@ Note that the decision tree does not return to its loaded size under changes.
 The live buckets rose from 356 at load to 729 after the 4,000 ACL changes,
 which the 1,024 buckets of the default build still hold.
 
+The tree also depends on how the rules arrive. Loaded in 32 changes of 32 rules
+each (``+RULE_CHUNK=32``), the same rule set leaves 1,136 to 1,564 words in ACL
+level 7 after the load, and with the same changes level 7 peaks at up to 2,046
+words and the buckets at up to 952 (seeds 1 to 3). The default build does not
+hold that, because ACL level 7 has 1,024 words.
+
 7 Reset and Power
 =================
 
