@@ -168,6 +168,12 @@ table RAMs keep their contents. A lookup whose roots are invalid reads no RAM,
 so no RAM is read before software has written it. In the first cycle after
 ``rst_n`` rises the block accepts a key on ``s_key`` and an APB access.
 
+A reset is meant to be asserted with no register access in progress. An
+access whose access phase meets the first cycle of a reset, and a command
+whose bubble is at its RAM in that cycle, may or may not take effect, so after
+such a reset software rewrites the staging buffer and treats every word that a
+command not yet counted by CMD_DONE would have written as unknown.
+
 5 Lookup Semantics
 ==================
 
@@ -478,13 +484,15 @@ CMD_DONE counts commands whose bubble has left the pipeline, in launch order.
 A command launched in cycle t is counted from cycle t + LATENCY + 1. RDATA holds the word of the
 most recent READ to reach its RAM. It is valid once CMD_DONE has counted that
 READ and until the next READ reaches its RAM, so software keeps one READ in
-flight at a time.
+flight at a time. Two READs that reach their RAMs in one cycle leave RDATA
+undefined.
 
 7.4 Waits
 ---------
 
-A CMD write waits with ``s_apb_pready`` low while the queue is full, and
-completes in the cycle after an entry frees. The wait is bounded, because the
+A CMD write waits with ``s_apb_pready`` low while the queue is full. It is
+performed in the cycle after the launch that frees an entry, and completes one
+cycle later. The wait is bounded, because the
 head command launches within FORCE_WAIT slots. An access to a root register
 (RT_NODE, RT_DEF, ACL_NODE, ACL_DEF), read or write, waits while a COMMIT is in
 the queue or in its head slot, and so is ordered after the commit's copy.

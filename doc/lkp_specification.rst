@@ -202,8 +202,11 @@ the FIFO. Every pop is returned to the head as a credit through a flop.
 ===================
 
 The units exchange the channels below. Every channel drives its signals from
-flops of the sending unit, except the command handshake, in which the launch
-is formed in the cycle of the head slot.
+flops of the sending unit, with these exceptions: the command handshake, in
+which the launch is formed in the cycle of the head slot, and the register
+read paths (``root_rdata``, ``stage_word``, ``read_word``) and the ACL node and
+slot read data, which are selected from flops or RAM outputs in the cycle they
+are used and end in a flop of the receiving unit.
 
 .. table:: Internal channels
 
