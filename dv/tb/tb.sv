@@ -214,8 +214,77 @@ module tb;
   longint reuse_next_cycle;
   longint reuse_gap_min = -1;
 
+`ifndef RP_TB_GATES
+  // ==========================================================================
+  // Appends against the model's copy list
+  // ==========================================================================
+  class rp_append_group;
+    int id;
+    int queues[$];
+    bit copies[$];
+    longint times[$];
+  endclass
+
+  int             app_ids   [$];
+  int             app_counts[$];
+  rp_append_group app_done  [$];
+  rp_append_group app_open;
+  int             app_left;
+
+  function automatic void clear_appends();
+    app_ids.delete();
+    app_counts.delete();
+    app_done.delete();
+    app_open = null;
+  endfunction
+
+  // Packets enter the copy unit in order and leave as one append per
+  // admitted destination, so each append belongs to the oldest open packet.
+  function automatic void observe_appends();
+    if (dut.pkt_valid && dut.pkt_ready) begin
+      app_ids.push_back(int'(dut.pkt_id));
+      app_counts.push_back($countones(dut.pkt_dest));
+    end
+    if (dut.app_valid && dut.app_ready) begin
+      if (app_open == null) begin
+        if (app_ids.size() == 0) begin
+          tb_error($sformatf("append to queue %0d with no packet at the copy unit", dut.app_queue));
+          return;
+        end
+        app_open    = new();
+        app_open.id = app_ids.pop_front();
+        app_left    = app_counts.pop_front();
+      end
+      app_open.queues.push_back(int'(dut.app_queue));
+      app_open.copies.push_back(dut.app_qd[$high(dut.app_qd)]);
+      app_open.times.push_back(cycle);
+      app_left--;
+      if (app_left <= 0) begin
+        app_done.push_back(app_open);
+        app_open = null;
+      end
+    end
+    while (app_done.size() != 0 && model.app_wait.size() != 0) begin
+      rp_append_group group = app_done.pop_front();
+      model.on_appends(cycle, group.id, group.queues, group.copies, group.times);
+    end
+  endfunction
+
+  function automatic void check_appends_drained();
+    if (app_ids.size() != 0 || app_open != null || app_done.size() != 0)
+      tb_error($sformatf(
+               "%0d packets at the copy unit and %0d appended groups left unchecked",
+               app_ids.size() + (app_open != null),
+               app_done.size()
+               ));
+  endfunction
+`endif
+
   always @(posedge clk) begin
     cycle++;
+`ifndef RP_TB_GATES
+    if (!rst_n) clear_appends();
+`endif
     if (rst_n) begin
       model.sample_pause(cycle, 256'(pause_rx));
 
@@ -255,6 +324,9 @@ module tb;
         end
         model.on_grant(cycle, int'(m_grant_cell), m_grant_first, m_grant_last, m_grant_drop);
       end
+`ifndef RP_TB_GATES
+      observe_appends();
+`endif
     end
   end
 
@@ -396,6 +468,9 @@ module tb;
   // ==========================================================================
   task automatic finish_test(bit expect_empty = 1);
     model.final_checks(expect_empty);
+`ifndef RP_TB_GATES
+    if (expect_empty) check_appends_drained();
+`endif
     model.print_stats(test_name);
     $display("%s: cycles %0d, s_enq %0d, grant beats %0d, m_deq cells %0d", test_name, cycle,
              n_enq_hs, n_grant_hs, n_deq_hs);
@@ -1209,6 +1284,9 @@ module tb;
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     model = new(NUM_PORTS, QUEUES_PER_PORT, CLASS_GROUPS, NUM_CELLS, BUILD);
+`ifndef RP_TB_GATES
+    model.app_watch = 1;
+`endif
     void'($value$plusargs("TRACE_PORT=%d", model.trace_port));
     clear_traffic();
     set_mac_line_rates(1);

@@ -74,6 +74,7 @@ package rp_tm_model_pkg;
     longint           t_last_deq;
     bit               epoch_ok;
     bit               flush_cand;
+    bit               app_due;
 
     // Multicast: the stored packet holds its copies, each copy its packet.
     // A copy whose admission the model could not decide is a maybe copy
@@ -211,6 +212,10 @@ package rp_tm_model_pkg;
     // Packet flow
     int                next_id;
     rp_packet          pend              [           $];
+    rp_packet          app_wait          [           $];
+    bit                app_watch;
+    longint            n_app_packets;
+    longint            n_app_late;
     rp_packet          granting;
     int                grant_index;
     rp_packet          queues            [           ]  [ $];
@@ -458,6 +463,7 @@ package rp_tm_model_pkg;
       lossless_drops_lo = 0;
       lossless_drops_hi = 0;
       pend.delete();
+      app_wait.delete();
       granting    = null;
       grant_index = 0;
       foreach (ptr_ref[i]) begin
@@ -958,7 +964,9 @@ package rp_tm_model_pkg;
     // copies of the one before, so a copy takes the latest cycle by which it
     // can have been appended as its grant time. A new copy and a copy read
     // take turns for a bank once the other bank has no free entry, so while
-    // half the pool or more may be in use each copy is given two cycles.
+    // half the pool or more may be in use each copy is given two cycles. A
+    // copy that the block appends later than this takes its real append cycle
+    // when its appends are checked.
     function void store_packet(rp_packet pkt);
       int free_lo;
       int free_hi;
@@ -966,6 +974,8 @@ package rp_tm_model_pkg;
       free_copies(pkt.t_last_grant, free_lo, free_hi);
       copy_cycles = (2 * free_lo <= num_copies) ? 2 : 1;
       if (append_end < pkt.t_last_grant) append_end = pkt.t_last_grant;
+      app_wait.push_back(pkt);
+      pkt.app_due = app_watch;
       if (pkt.copies_open + pkt.copies_maybe == 0) begin
         append_end++;
         queues[pkt.gq].push_back(pkt);
@@ -997,6 +1007,96 @@ package rp_tm_model_pkg;
         queues[copy.gq].push_back(copy);
         n_copies++;
       end
+    endfunction
+
+    // Appends of one packet as the block made them, in order, against the
+    // entries listed at its last grant. A listed copy may be left out only
+    // while undecided, and the block's choice then settles it.
+    function void on_appends(longint t, int id, int app_queue[$], bit app_copy[$],
+                             longint app_time[$]);
+      rp_packet pkt;
+      bit       appended [$];
+      int       next = 0;
+      now = t;
+      n_app_packets++;
+      if (app_wait.size() == 0) begin
+        error($sformatf("appends of packet %0d with no stored packet waiting", id));
+        return;
+      end
+      pkt = app_wait.pop_front();
+      if (pkt.cells.size() == 0 || pkt.cells[0] != id)
+        error($sformatf("appends of packet %0d, expected those of %s", id, pkt.show()));
+
+      // Unicast
+      if (pkt.copies.size() == 0) begin
+        if (app_queue.size() != 1 || app_copy[0] || app_queue[0] != pkt.gq)
+          error($sformatf(
+                "%s appended as %0d entries, first to queue %0d copy %0b, expected one unicast entry to queue %0d",
+                pkt.show(),
+                app_queue.size(),
+                app_queue[0],
+                app_copy[0],
+                pkt.gq
+                ));
+        return;
+      end
+
+      // Copies in port order
+      foreach (pkt.copies[i]) appended.push_back(0);
+      foreach (app_queue[a]) begin
+        while (next < pkt.copies.size() && pkt.copies[next].gq != app_queue[a]) begin
+          if (!pkt.copies[next].maybe)
+            error($sformatf(
+                  "%s listed for queue %0d but not appended",
+                  pkt.copies[next].show(),
+                  pkt.copies[next].gq
+                  ));
+          next++;
+        end
+        if (next >= pkt.copies.size()) begin
+          error($sformatf(
+                "%s appended to queue %0d, which it lists no copy for after entry %0d",
+                pkt.show(),
+                app_queue[a],
+                a
+                ));
+          break;
+        end
+        if (app_copy[a] != (app_queue.size() >= 2))
+          error($sformatf(
+                "%s entry %0d of %0d to queue %0d has copy flag %0b",
+                pkt.show(),
+                a,
+                app_queue.size(),
+                app_queue[a],
+                app_copy[a]
+                ));
+        appended[next] = 1;
+        if (app_time[a] > pkt.copies[next].t_last_grant) begin
+          pkt.copies[next].t_last_grant = app_time[a];
+          n_app_late++;
+        end
+        next++;
+      end
+      for (; next < pkt.copies.size(); next++)
+      if (!pkt.copies[next].maybe)
+        error(
+            $sformatf(
+            "%s listed for queue %0d but not appended", pkt.copies[next].show(), pkt.copies[next].gq
+            ));
+      pkt.app_due = 0;
+
+      // Undecided copies follow the block. Appended ones go first, so that
+      // a packet left with one entry is not taken for unicast too early.
+      foreach (pkt.copies[i])
+      if (pkt.copies[i].maybe && appended[i]) resolve_maybe(pkt.copies[i], 1);
+      foreach (pkt.copies[i])
+      if (pkt.copies[i].maybe && !appended[i]) resolve_maybe(pkt.copies[i], 0);
+      if (app_queue.size() == 1) pkt.per_cell = 1;
+      foreach (pkt.copies[i])
+      if (appended[i] && dropmode[pkt.copies[i].gq] && !pkt.copies[i].finished &&
+          !pkt.copies[i].dropped)
+        flush_entry(pkt.copies[i], t);
     endfunction
 
     // Entry that starts on the queue with cell ptr. Undecided copies ahead
@@ -1280,6 +1380,7 @@ package rp_tm_model_pkg;
       dropmode[gq] = 1;
       storm_t[gq]  = t;
       for (int i = queues[gq].size() - 1; i >= 0; i--) begin
+        if (undecided(queues[gq][i])) continue;
         if (i < MAYBE_PICKED) begin
           queues[gq][i].flush_cand = 1;
           flush_cands[gq]++;
@@ -1323,7 +1424,13 @@ package rp_tm_model_pkg;
         return;
       end
       foreach (pkt.copies[i])
-      if (dropmode[pkt.copies[i].gq] && !pkt.copies[i].dropped) flush_entry(pkt.copies[i], now);
+      if (dropmode[pkt.copies[i].gq] && !pkt.copies[i].dropped && !undecided(pkt.copies[i]))
+        flush_entry(pkt.copies[i], now);
+    endfunction
+
+    // A copy that the block may or may not append is settled at its append
+    function bit undecided(rp_packet entry);
+      return entry.maybe && entry.parent != null && entry.parent.app_due;
     endfunction
 
     // Candidates ahead of the entry now starting were flushed
@@ -1718,6 +1825,10 @@ package rp_tm_model_pkg;
 
     function void final_checks(bit expect_empty);
       if (expect_empty) begin
+        if (app_watch && app_wait.size() != 0)
+          error($sformatf(
+                "%0d stored packets never appended, first %s", app_wait.size(), app_wait[0].show()
+                ));
         settle_maybes();
         if (copies_hi != 0) error($sformatf("%0d copy entries still held at the end", copies_hi));
         if (backlog() != 0)
@@ -1736,6 +1847,13 @@ package rp_tm_model_pkg;
           name, n_enq, n_malformed, n_admitted, n_drops, n_lossless_drops, n_in_between);
       $display("%s: grant beats %0d, deq cells %0d, deq packets %0d, marks %0d, peak cells %0d",
                name, n_grant_beats, n_deq_cells, n_deq_pkts, n_marks, in_use_max);
+      if (app_watch)
+        $display(
+            "%s: appends checked for %0d packets, %0d copies appended after the estimate",
+            name,
+            n_app_packets,
+            n_app_late
+        );
       if (n_multicast != 0)
         $display(
             "%s: multicast %0d packets, %0d copies, %0d partly admitted, %0d undecided",
