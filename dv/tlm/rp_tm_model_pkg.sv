@@ -1031,7 +1031,7 @@ package rp_tm_model_pkg;
       if (pkt.copies.size() == 0) begin
         if (app_queue.size() != 1 || app_copy[0] || app_queue[0] != pkt.gq)
           error($sformatf(
-                "%s appended as %0d entries, first to queue %0d copy %0b, expected one unicast entry to queue %0d",
+                "%s appended as %0d entries, first to queue %0d copy %0b, not one to queue %0d",
                 pkt.show(),
                 app_queue.size(),
                 app_queue[0],
