@@ -28,6 +28,7 @@ dv/checkers/rp_qmgr_cover.sv
 dv/checkers/rp_sched_cover.sv
 dv/checkers/rp_pfcwd_cover.sv
 dv/checkers/rp_csr_cover.sv
+dv/checkers/rp_csr_count_cover.sv
 dv/checkers/rp_tm_cover.sv
 dv/tlm/rp_tm_model_pkg.sv
 dv/tb/rp_tb_pkg.sv

@@ -346,7 +346,8 @@ module tb_csr #(
     EVENTS_NONE,
     EVENTS_ALL,
     EVENTS_RANDOM,
-    EVENTS_ONE
+    EVENTS_ONE,
+    EVENTS_QUEUE
   } events_e;
 
   events_e events_mode;
@@ -384,6 +385,13 @@ module tb_csr #(
     evt_credit_overflow = '0;
     for (int p = 0; p < NUM_PORTS; p++) evt_credit_overflow[p] = random_bit();
     if (events_mode == EVENTS_ONE) evt_q_drop[events_index] = 1'b1;
+    if (events_mode == EVENTS_QUEUE) begin
+      evt_q_drop[events_index]       = 1'b1;
+      evt_q_flush_drop[events_index] = 1'b1;
+      evt_q_mark[events_index]       = 1'b1;
+      evt_q_storm[events_index]      = 1'b1;
+      evt_q_restore[events_index]    = 1'b1;
+    end
     stat_shared_used = CNT_W'(cycle);
     stat_free_cells  = CNT_W'(~cycle);
   end
@@ -447,6 +455,63 @@ module tb_csr #(
     end
   endtask
 
+  // Every counter of one queue counts in every cycle while no other queue
+  // has a pending count, so the drain head comes back to it as soon as it
+  // can. A one-segment counter then drains it every other cycle, and each
+  // drain adds to the word written two cycles before.
+  task automatic queue_stream(int index, int cycles);
+    events_mode = EVENTS_NONE;
+    wait_cycles(4 * NUM_QUEUES + 64);
+    #(DRIVE_DELAY * 2);
+    events_index = index;
+    events_mode  = EVENTS_QUEUE;
+    wait_cycles(cycles);
+    #(DRIVE_DELAY * 2);
+    events_mode = EVENTS_NONE;
+    wait_cycles(4 * NUM_QUEUES + 64);
+    for (int kind = 0; kind < 4; kind++) read_check(kind * NUM_QUEUES + index);
+  endtask
+
+  // Counters of one queue loaded just below the maximum, then driven past it
+  task automatic queue_saturation(int index, longint below);
+    queue_stream(index, 64);
+    load_counters(index, COUNT_MAX - below);
+    for (int kind = 0; kind < 4; kind++) read_check(kind * NUM_QUEUES + index);
+    queue_stream(index, 200);
+    for (int kind = 0; kind < 4; kind++) begin
+      if (count[kind*NUM_QUEUES+index] != COUNT_MAX)
+        error($sformatf(
+              "counter %0d model at %0d, not the maximum",
+              kind * NUM_QUEUES + index,
+              count[kind*NUM_QUEUES+index]
+              ));
+      clear(kind * NUM_QUEUES + index);
+    end
+  endtask
+
+  // The load goes into the RAM words, this model and the bound checkers
+  if (NUM_QUEUES <= 32) begin : g_load
+    task automatic load(int index, logic [31:0] value);
+      dut.u_events.u_traffic.u_ram.g_flop.mem_reg[index]  = {value, value};
+      dut.u_events.u_watchdog.u_ram.g_flop.mem_reg[index] = {value, value};
+      for (int kind = 0; kind < 2; kind++) begin
+        dut.u_events.u_traffic.u_chk.count[kind][index]  = value;
+        dut.u_events.u_watchdog.u_chk.count[kind][index] = value;
+      end
+    endtask
+  end else begin : g_load
+    task automatic load(int index, logic [31:0] value);
+      error($sformatf("no counter load for %0d queues, value %h at %0d", NUM_QUEUES, value, index));
+    endtask
+  end
+
+  task automatic load_counters(int index, longint value);
+    wait_cycles(4 * NUM_QUEUES + 64);
+    @(negedge clk);
+    g_load.load(index, 32'(value));
+    for (int kind = 0; kind < 4; kind++) count[kind*NUM_QUEUES+index] = value;
+  endtask
+
   initial begin : main
     longint window = 20000;
     void'($value$plusargs("WINDOW=%d", window));
@@ -492,8 +557,16 @@ module tb_csr #(
     wait_cycles(2);
     check_all("after a reset under traffic");
 
+    // One queue counting alone, then past the maximum
+    if (NUM_QUEUES <= 32) begin
+      queue_stream(NUM_QUEUES - 2, 400);
+      queue_saturation(NUM_QUEUES - 2, 40);
+      check_all("one queue counting alone");
+    end
+
     $display("tb_csr: %0d reads, %0d clears, %0d increments lost to a clear in its cycle", reads,
              clears, raced);
+    rp_cover_pkg::report();
     if (reads == 0 || clears == 0 || raced == 0) error("reads, clears or races did not happen");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
