@@ -23,6 +23,7 @@ dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_tm_prop_chk.sv
 dv/checkers/rp_admit_cover.sv
 dv/checkers/rp_bufmgr_cover.sv
+dv/checkers/rp_bufmgr_desc_cover.sv
 dv/checkers/rp_mcast_cover.sv
 dv/checkers/rp_qmgr_cover.sv
 dv/checkers/rp_sched_cover.sv

@@ -12,8 +12,10 @@ rtl/rp_bufmgr_grant.v
 rtl/rp_bufmgr_walker.v
 rtl/rp_bufmgr.v
 -F dv/models/models.f
+dv/checkers/rp_cover_pkg.sv
 dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_wbuf_chk.sv
+dv/checkers/rp_bufmgr_desc_cover.sv
 dv/unit/bufmgr/tb_bufmgr.sv

@@ -30,6 +30,7 @@ module tb_bufmgr #(
   localparam int REF_LIMIT = (1 << REFCNT_W) - 1;
   localparam int MAX_REFS = (NUM_PORTS + 1 < REF_LIMIT) ? NUM_PORTS + 1 : REF_LIMIT;
   localparam int BURST_REFS = (MAX_REFS < 17) ? MAX_REFS : 17;
+  localparam int DESC_FOCUS = 6;
 
   localparam logic [1:0] COPY_IDLE = 2'd0;
   localparam logic [1:0] COPY_LISTED = 2'd1;
@@ -264,6 +265,8 @@ module tb_bufmgr #(
   int                       dsc_gap_pct;
   int                       rdec_gap_pct;
   bit                       rdec_burst_mode;
+  int                       dec_bank;
+  packet                    dec_recent         [           $];
   int                       wcr_ready_pct;
   int                       det_zero_pct;
 
@@ -483,8 +486,27 @@ module tb_bufmgr #(
     rdec_due.push_back(due);
   endfunction
 
+  // With a bank in focus only decrements of packets in that descriptor bank
+  // go, each to a packet other than the last few, so the write-backs pile up
+  // behind reads of their own bank.
+  function automatic int pick_focus();
+    int    ready   [$];
+    packet distinct[$];
+    foreach (rdec_pkts[i]) begin
+      if (rdec_due[i] > cycle || int'(rdec_pkts[i].cells[0] % 8) != dec_bank) continue;
+      if (rdec_pkts[i] inside {distinct}) continue;
+      distinct.push_back(rdec_pkts[i]);
+      if (!(rdec_pkts[i] inside {dec_recent})) ready.push_back(i);
+    end
+    if (distinct.size() < DESC_FOCUS || ready.size() == 0) return -1;
+    dec_recent.push_back(rdec_pkts[ready[0]]);
+    if (dec_recent.size() >= DESC_FOCUS) void'(dec_recent.pop_front());
+    return ready[0];
+  endfunction
+
   function automatic int pick_decrement();
     int ready[$];
+    if (dec_bank >= 0) return pick_focus();
     foreach (rdec_pkts[i]) if (rdec_due[i] <= cycle) ready.push_back(i);
     if (ready.size() == 0) return -1;
     if (rdec_burst_mode) begin
@@ -1179,6 +1201,7 @@ module tb_bufmgr #(
     dsc_gap_pct     = 0;
     rdec_gap_pct    = 0;
     rdec_burst_mode = 1'b0;
+    dec_bank        = -1;
     wcr_ready_pct   = 100;
     det_zero_pct    = 0;
   endtask
@@ -1391,6 +1414,19 @@ module tb_bufmgr #(
     end
     quiet_check("multicast drained", 1'b1);
 
+    // Decrements of one descriptor bank, several packets in turn, against
+    // new descriptor writes. At 32 cells a bank has too few packets for it.
+    for (int bank = 0; bank < 8 && !SMALL; bank += 5) begin
+      idle_knobs();
+      mc_pct   = 100;
+      mc_refs  = (MAX_REFS < 6) ? MAX_REFS : 6;
+      dec_bank = bank;
+      random_traffic(SMALL ? 3000 : 5000, 100);
+      dec_bank = -1;
+      quiet_check($sformatf("decrements of bank %0d", bank));
+    end
+    quiet_check("bank decrements drained", 1'b1);
+
     // reset with references outstanding
     idle_knobs();
     multicast_knobs(2);
@@ -1452,10 +1488,13 @@ module tb_bufmgr #(
       if (copies_consumed == 0) fail("no copy left its queue through a decrement");
       if (walker_releases == 0) fail("no detached copy held the last reference of its packet");
       if (zero_dets == 0) fail("no empty detached list was sent");
+      if (!SMALL && !rp_cover_pkg::hits.exists("cp_descriptor_buffer_full"))
+        fail("no descriptor write met a buffer held by decrements");
     end else begin
       if (dry_releases == 0) fail("no release met an empty free list");
       if (bank_stalls == 0) fail("no read was held off by a full write buffer");
     end
+    rp_cover_pkg::report();
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
