@@ -25,7 +25,13 @@ module rp_qmgr_cover #(
     input logic [                  $clog2(NUM_CELLS):0] m_det_count,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_inflight,
-    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_flush_pending
+    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] q_flush_pending,
+    input logic                                         m_lpf_valid,
+    input logic                                         m_lpf_ready,
+    input logic [                $clog2(NUM_CELLS)-1:0] m_lpf_cell,
+    input logic                                         m_ltw_valid,
+    input logic                                         m_ltw_ready,
+    input logic [                $clog2(NUM_CELLS)-1:0] m_ltw_cell
 );
 
   // Shared width table, not every entry is used here
@@ -47,6 +53,29 @@ module rp_qmgr_cover #(
   cp_append_to_inflight :
   cover property (@(posedge clk) disable iff (!rst_n) append && q_inflight[s_app_queue])
     rp_cover_pkg::hit("cp_append_to_inflight");
+
+  // ==========================================================================
+  // Prefetch against the tail link write
+  // ==========================================================================
+  // A prefetch answers with the word as it was before its handshake, so a
+  // tail link write of the same word in that cycle or the next one is missed.
+  logic                         prefetch_before;
+  logic [$clog2(NUM_CELLS)-1:0] prefetch_cell;
+  logic                         prefetch_now;
+
+  assign prefetch_now = m_lpf_valid && m_lpf_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prefetch_before <= 1'b0;
+    else prefetch_before <= prefetch_now;
+    prefetch_cell <= m_lpf_cell;
+  end
+
+  cp_prefetch_meets_tail_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_ltw_valid && m_ltw_ready && (prefetch_now && m_lpf_cell == m_ltw_cell ||
+      prefetch_before && prefetch_cell == m_ltw_cell))
+    rp_cover_pkg::hit("cp_prefetch_meets_tail_write");
 
   // ==========================================================================
   // Flush
@@ -90,5 +119,11 @@ bind rp_qmgr rp_qmgr_cover #(
     .m_det_count    (m_det_count),
     .q_dropmode     (q_dropmode),
     .q_inflight     (q_inflight),
-    .q_flush_pending(q_flush_pending)
+    .q_flush_pending(q_flush_pending),
+    .m_lpf_valid    (m_lpf_valid),
+    .m_lpf_ready    (m_lpf_ready),
+    .m_lpf_cell     (m_lpf_cell),
+    .m_ltw_valid    (m_ltw_valid),
+    .m_ltw_ready    (m_ltw_ready),
+    .m_ltw_cell     (m_ltw_cell)
 );

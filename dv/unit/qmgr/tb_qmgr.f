@@ -7,6 +7,8 @@ rtl/rp_qmgr_prefetch.v
 rtl/rp_qmgr_flush.v
 rtl/rp_qmgr.v
 -F dv/models/models.f
+dv/checkers/rp_cover_pkg.sv
 dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_qmgr_chk.sv
+dv/checkers/rp_qmgr_cover.sv
 dv/unit/qmgr/tb_qmgr.sv

@@ -212,6 +212,7 @@ module tb_qmgr #(
   int                            queue_depth;
   int                            focus_queue;
   int                            ltw_ready_floor;
+  bit                            reuse_held;
 
   // measurements
   int                            appends_total;
@@ -289,10 +290,13 @@ module tb_qmgr #(
     retire_list.push_back(e);
   endfunction
 
+  // A prefetch held for a head that was picked since is discarded by the
+  // queue, so reuse_held lets its cell go back to the front of the pool at
+  // once.
   function automatic bit cell_referenced(logic [CELL_W-1:0] addr);
     foreach (ltw_expect[i]) if (ltw_expect[i].addr == addr) return 1'b1;
     if (rsp_stage_valid && rsp_stage_cell == addr) return 1'b1;
-    if (m_lpf_valid && m_lpf_cell == addr) return 1'b1;
+    if (m_lpf_valid && m_lpf_cell == addr && !reuse_held) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -755,8 +759,13 @@ module tb_qmgr #(
     for (int i = retire_list.size() - 1; i >= 0; i--) begin
       e = retire_list[i];
       if (!e.ha_pending && e.writes_due == 0 && !cell_referenced(e.tail)) begin
-        cell_pool.push_back(e.id);
-        if (e.ncells != 1) cell_pool.push_back(e.tail);
+        if (reuse_held) begin
+          cell_pool.push_front(e.id);
+          if (e.ncells != 1) cell_pool.push_front(e.tail);
+        end else begin
+          cell_pool.push_back(e.id);
+          if (e.ncells != 1) cell_pool.push_back(e.tail);
+        end
         retire_list.delete(i);
       end
     end
@@ -908,6 +917,7 @@ module tb_qmgr #(
   endtask
 
   initial begin
+    int races_before;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("ltw_ready=%d", ltw_ready_floor)) ltw_ready_floor = 0;
     for (int i = 0; i < ACTIVE_QUEUES; i++)
@@ -942,6 +952,19 @@ module tb_qmgr #(
     focus_queue = -1;
     drain("one queue");
 
+    // Prefetches held for heads already picked, with their cells used again
+    set_knobs(90, 90, 0, 100, 0);
+    lpf_ready_pct = 10;
+    reuse_held    = 1'b1;
+    races_before  = raced_prefetches;
+    wait_cycles(SMALL ? 8000 : 20000);
+    reuse_held = 1'b0;
+    drain("held prefetches");
+    $display("prefetches raced by a tail write with their cells used again %0d",
+             raced_prefetches - races_before);
+    if (raced_prefetches == races_before)
+      fail("no prefetch met a tail link write of its word while in flight");
+
     // drop mode
     set_knobs(60, 50, 30, 75, 3);
     wait_cycles(10000);
@@ -974,6 +997,7 @@ module tb_qmgr #(
     $display("flushes %0d drop-mode appends %0d flush-drop events %0d status checks %0d", flushes,
              drop_appends, flush_drop_events, status_checks);
     $display("appends linked into a queue that stormed while they waited %0d", links_over_storm);
+    rp_cover_pkg::report();
     if (same_cycle_pairs == 0 || only_entry_pairs == 0 || append_then_pick == 0
         || pick_then_append == 0)
       fail("append and pick never met");
