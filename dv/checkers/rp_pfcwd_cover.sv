@@ -22,7 +22,10 @@ module rp_pfcwd_cover #(
     input logic [       QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map,
     input logic                                         cfg_wd_enable,
     input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_storm,
-    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_restore
+    input logic [        NUM_PORTS*QUEUES_PER_PORT-1:0] evt_q_restore,
+    input logic                                         visit_valid,
+    input logic [$clog2(NUM_PORTS*QUEUES_PER_PORT)-1:0] visit_queue,
+    input logic                                         visit_watch
 );
 
   // Shared width table, not every entry is used here
@@ -100,6 +103,11 @@ module rp_pfcwd_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) (evt_q_storm & served_then_paused) != '0)
     rp_cover_pkg::hit("cp_storm_after_service");
 
+  cp_pick_in_visit_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      visit_valid && visit_watch && pick_valid && pick_queue == visit_queue)
+    rp_cover_pkg::hit("cp_pick_in_visit_write");
+
   cp_pause_single_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
       (pause_before[1] & ~pause_before[2] & ~pause_rx & lossless_pg) != '0)
@@ -139,5 +147,8 @@ bind rp_pfcwd rp_pfcwd_cover #(
     .cfg_prio_map     (cfg_prio_map),
     .cfg_wd_enable    (cfg_wd_enable),
     .evt_q_storm      (evt_q_storm),
-    .evt_q_restore    (evt_q_restore)
+    .evt_q_restore    (evt_q_restore),
+    .visit_valid      (visit_valid_reg),
+    .visit_queue      (visit_queue_reg),
+    .visit_watch      (visit_watch_reg)
 );

@@ -474,7 +474,7 @@ always @(posedge clk) begin
 end
 
 task automatic wd_trial(int trial, int port, int queue_index, int offset, bit picked, int detect,
-                        inout int late, inout int early);
+                        inout int late, inout int early, input int before_visit = -1);
   int     prio = model.cfg_prio_map[queue_index];
   int     bit_index = port * 8 + prio;
   int     gq = port * QUEUES_PER_PORT + queue_index;
@@ -511,6 +511,10 @@ task automatic wd_trial(int trial, int port, int queue_index, int offset, bit pi
 
   // Gap in the pause at the swept offset, then a pause that lasts
   while (cycle < t0 + offset) @(posedge clk);
+
+  // The gap can also be placed a set number of cycles before the visit
+  if (before_visit >= 0)
+    while ((gq - int'(dut.u_pfcwd.scan_global) + period) % period != before_visit) @(posedge clk);
   peer_pause_stop(port, prio);
   wait_cycles(WD_GAP);
   peer_pause(port, prio, -1);
@@ -587,6 +591,44 @@ task automatic test_wd_phase();
 
   $display("wd_phase: %0d trials, detection %0d cycles, %0d storms early, %0d late",
            (period + 2) / 3, detect, early, late);
+  peer_pause_stop(keeper, LOSSLESS_PRIO_B);
+  wait_drained(100000);
+  expect_storm_counts(port * QUEUES_PER_PORT + queue_index);
+endtask
+
+// Picks that land in the write cycle of the queue's visit. The gap opens a
+// swept number of cycles before the visit, so one of the picks in the gap
+// meets the write after the visit has read the queue as watched.
+task automatic test_wd_visit_pick();
+  int period = NUM_QUEUES;
+  int hold = 2 * period + 20;
+  int detect = hold + WD_GAP + 60;
+  int port = 1;
+  int keeper = NUM_PORTS - 1;
+  int queue_index = queue_of_prio(LOSSLESS_PRIO_A, 0);
+  int late = 0;
+  int early = 0;
+  longint unsigned hits_before;
+
+  watchdog_limit = cycle + longint'(period) * 3000 + 400000;
+  start_pfc_monitor();
+  set_watchdog(detect, 20, 1);
+  set_mac_unlimited();
+  peer_pause(keeper, LOSSLESS_PRIO_B, -1);
+  wait_cycles(100);
+
+  hits_before = rp_cover_pkg::hits.exists("cp_pick_in_visit_write") ?
+      rp_cover_pkg::hits["cp_pick_in_visit_write"] : 0;
+  for (int trial = 0; trial < 12; trial++)
+    wd_trial(trial, port, queue_index, hold, 1'b1, detect, late, early, trial + 1);
+
+  $display("wd_visit_pick: %0d trials, %0d storms early, %0d late, %0d picks in a visit write", 12,
+           early, late, (rp_cover_pkg::hits.exists("cp_pick_in_visit_write"
+           ) ? rp_cover_pkg::hits["cp_pick_in_visit_write"] : 0) - hits_before);
+  if (!rp_cover_pkg::hits.exists(
+          "cp_pick_in_visit_write"
+      ) || rp_cover_pkg::hits["cp_pick_in_visit_write"] == hits_before)
+    tb_error("no pick met the write cycle of a visit that read the queue as watched");
   peer_pause_stop(keeper, LOSSLESS_PRIO_B);
   wait_drained(100000);
   expect_storm_counts(port * QUEUES_PER_PORT + queue_index);
@@ -1033,6 +1075,7 @@ task automatic plan_tests(input string name, output bit found);
     "counter_saturation":  test_counter_saturation();
     "admit_meet":          test_admit_meet();
     "wd_phase":            test_wd_phase();
+    "wd_visit_pick":       test_wd_visit_pick();
     "calendar_rewrite":    test_calendar_rewrite();
     "reset_classes":       test_reset_classes();
     "credit_overflow":     test_credit_overflow();
