@@ -599,6 +599,13 @@ endtask
 // Picks that land in the write cycle of the queue's visit. The gap opens a
 // swept number of cycles before the visit, so one of the picks in the gap
 // meets the write after the visit has read the queue as watched.
+localparam int VISIT_TRIALS = 16;
+
+function automatic longint unsigned visit_pick_hits();
+  if (!rp_cover_pkg::hits.exists("cp_pick_in_visit_write")) return 0;
+  return rp_cover_pkg::hits["cp_pick_in_visit_write"];
+endfunction
+
 task automatic test_wd_visit_pick();
   int period = NUM_QUEUES;
   int hold = 2 * period + 20;
@@ -609,6 +616,7 @@ task automatic test_wd_visit_pick();
   int late = 0;
   int early = 0;
   longint unsigned hits_before;
+  longint unsigned hits;
 
   watchdog_limit = cycle + longint'(period) * 3000 + 400000;
   start_pfc_monitor();
@@ -617,18 +625,14 @@ task automatic test_wd_visit_pick();
   peer_pause(keeper, LOSSLESS_PRIO_B, -1);
   wait_cycles(100);
 
-  hits_before = rp_cover_pkg::hits.exists("cp_pick_in_visit_write") ?
-      rp_cover_pkg::hits["cp_pick_in_visit_write"] : 0;
-  for (int trial = 0; trial < 12; trial++)
+  hits_before = visit_pick_hits();
+  for (int trial = 0; trial < VISIT_TRIALS; trial++)
     wd_trial(trial, port, queue_index, hold, 1'b1, detect, late, early, trial + 1);
+  hits = visit_pick_hits() - hits_before;
 
-  $display("wd_visit_pick: %0d trials, %0d storms early, %0d late, %0d picks in a visit write", 12,
-           early, late, (rp_cover_pkg::hits.exists("cp_pick_in_visit_write"
-           ) ? rp_cover_pkg::hits["cp_pick_in_visit_write"] : 0) - hits_before);
-  if (!rp_cover_pkg::hits.exists(
-          "cp_pick_in_visit_write"
-      ) || rp_cover_pkg::hits["cp_pick_in_visit_write"] == hits_before)
-    tb_error("no pick met the write cycle of a visit that read the queue as watched");
+  $display("wd_visit_pick: %0d trials, %0d storms early, %0d late, %0d picks in a visit write",
+           VISIT_TRIALS, early, late, hits);
+  if (hits == 0) tb_error("no pick met the write cycle of a visit that read the queue as watched");
   peer_pause_stop(keeper, LOSSLESS_PRIO_B);
   wait_drained(100000);
   expect_storm_counts(port * QUEUES_PER_PORT + queue_index);
