@@ -16,6 +16,13 @@ the Rockport-TM Specification and the Rockport-TM Interface, never from the
 RTL. Bound checkers in ``dv/checkers`` hold the concurrent assertions of each
 unit and the cover points of this plan.
 
+The testbench also follows every packet from the copy unit's input to its
+appends at rp_qmgr. The appends of each packet must name, in ascending port
+order, every entry that the model listed for it at its last grant and no
+other, and a copy that the model could not decide is settled by the block's
+choice there. A copy appended later than the model's estimate takes its real
+append cycle. A mismatch fails the test.
+
 Every test is a line of ``dv/tests.txt`` and runs in ``make test``. A test
 passes when it prints ``TEST PASSED`` and the simulator reports no error.
 
@@ -30,9 +37,10 @@ Each cover point is a labelled ``cover property`` whose label starts with
 (``dv/checkers/rp_*_cover.sv``) and observe only the unit's ports, which are
 the channels of section 6 of the Rockport-TM Interface. The reset and
 multicast flush points are bound to ``rp_tm`` and read the top-level ports and
-unit ports. Three points sit in the testbench (``dv/tb/tb_plan_tests.svh``)
-and observe decisions through the reference model, because the counts they
-name are not visible at any port.
+unit ports. The points of section 2.8 name states inside a unit and read its
+internal registers. Three points sit in the testbench
+(``dv/tb/tb_plan_tests.svh``) and observe decisions through the reference
+model, because the counts they name are not visible at any port.
 
 ``dv/cover_points.txt`` lists every label once. ``make coverage`` runs the
 tests on the ``verilator:`` lines of ``dv/tests.txt`` under Verilator with
@@ -233,6 +241,38 @@ The remaining points of ``dv/cover_points.txt`` name the channel cases below.
    cp_two_copies_released        Two copies returned in one cycle                             top_flush_copies_busy
    ============================  ===========================================================  ==========================
 
+2.8 Internal cases
+------------------
+
+The cases below lie inside a unit and were first reached by the tests named.
+The unit tests reach them in phases of their own, which also check the
+counts, lists and references of the unit as in every other phase.
+
+.. table:: Internal cover points
+
+   ============================  ===========================================================  ==========================
+   Cover point                   Condition                                                    Test
+   ============================  ===========================================================  ==========================
+   cp_counter_drain_forward      Counter drain whose base comes from the write of a drain     unit_csr_small
+                                 of its own queue two cycles before
+   cp_counter_drain_saturated    Counter drain whose base and pending count pass 0xFFFFFFFF   unit_csr_small
+   cp_prefetch_meets_tail_write  Tail link write of a cell whose successor prefetch was       unit_qmgr_small_1
+                                 taken in that cycle or the one before
+   cp_descriptor_buffer_full     New descriptor write while decrements, buffered or in        unit_bufmgr_desc_a
+                                 flight, hold 5 of the 7 entries, the most that their
+                                 admission rule allows, and no entry holds a descriptor
+   cp_pick_in_visit_write        Pick of a queue in the write cycle of a watchdog visit       top_wd_visit_pick
+                                 that read it as watched
+   ============================  ===========================================================  ==========================
+
+The counter drain forwards from its write stage only for a drain of the same
+queue in consecutive cycles, which the drain head never makes, because it
+always moves past the queue it has just drained. Those two branches are
+excluded in ``dv/coverage_exclusions.txt``. With more than one segment of 16
+queues the head also needs at least three cycles to come back, so the
+forward from the wrote stage is reached only by a counter of 16 queues or
+fewer (``unit_csr_small``).
+
 3 Tests of the Plan
 ===================
 
@@ -302,6 +342,20 @@ expected values come from the model or from the documents named.
                                      charged in the cycle before meets a commit of the other group. Every
                                      admitted packet leaves, the buffer drains, the group counts are checked
                                      by rp_admit_grp_chk, and cp_release_behind_charge must be hit
+   top_wd_visit_pick          A      As top_wd_phase, with the gap opened 1 to 16 cycles before the watched
+                                     queue's visit, so that a pick lands in the write cycle of a visit that
+                                     read the queue as watched. Each storm comes within the window counted
+                                     from the last pick, and cp_pick_in_visit_write must be hit
+   unit_csr_small             Unit   Every counter of one queue counts in every cycle with no other queue
+                                     pending, then the same after its words are loaded 40 below 0xFFFFFFFF.
+                                     Each read matches the testbench's saturating counts
+   unit_qmgr_*                Unit   Single-cell appends and picks with prefetches taken 10% of the time,
+                                     and the cells of a picked head that still has a prefetch held are used
+                                     again at once. A prefetch must meet a tail link write of its word
+   unit_bufmgr_desc_a         Unit   Decrements only of packets in one descriptor bank, each to a packet
+                                     other than the last five, while new multicast packets write
+                                     descriptors. Every count, release and cell is checked, and
+                                     cp_descriptor_buffer_full must be hit
    =========================  =====  ===========================================================================
 
 4 Results
@@ -316,8 +370,8 @@ runner (``vl_`` runs).
    =============================  ==========================================================  ===============================
    Item                           Result                                                      Measured by
    =============================  ==========================================================  ===============================
-   Cover points                   80 of 80 listed points hit, each by at least one test       COVER lines of the tests named
-                                                                                              in section 2
+   Cover points                   86 of 86 listed points hit, each by at least one test       ``make coverage``
+                                  on a ``verilator:`` line
    Counter saturation             Q_DROPS loaded at 0xFFFFFFF0 reads 0xFFFFFFFF after 60      top_counter_saturation
                                   drops and holds. 207 reads and 3 clears met a drop in
                                   their access cycle, every read exact
@@ -339,6 +393,15 @@ runner (``vl_`` runs).
                                   access on). Build B train sweep as in build A
    Storms at small settings       15 storms per build, each inside the interface window and   top_storm_small,
                                   the scan-visit bounds, one exactly at the lower bound       top_b_storm_small
+   Picks in a visit write         16 trials, no storm early or late, 3 picks in the write     vl_top_wd_visit_pick
+                                  cycle of a watched visit
+   Internal unit cases            cp_counter_drain_forward 658 and                            vl_unit_csr_small,
+                                  cp_counter_drain_saturated 170 hits, 11 prefetches met      vl_unit_qmgr_small_1,
+                                  by a tail link write of their word, 13 descriptor writes    vl_unit_bufmgr_desc_a
+                                  with decrements holding 5 entries
+   Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
+                                                                                              top_mc_random on seeds 3 to 8
+                                                                                              and 4 to 6 (build B)
    =============================  ==========================================================  ===============================
 
 5 Limits

@@ -132,8 +132,8 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
 | Whole test list in the simulator | every test passes | 108 of 108 pass | `make test` |
-| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,537 of 1,537), branches 99.6% (1,200 of 1,205), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point hit | 81 of 81 hit | `make coverage` |
+| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,541 of 1,541), branches 99.9% (1,206 of 1,207), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point hit | 86 of 86 hit | `make coverage` |
 | Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs | `make formal` |
 | Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030; proofs rerun on this RTL by `dv/mutants/prove_equiv.py`) | `make mutants` |
 | Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +19.6 ps, from `u_qmgr.u_prefetch.pf_hold_valid_reg` to the address of a copy link RAM macro in `u_mcast`; 391,345 cells, 66,080 flops | `make synth` |
@@ -177,14 +177,14 @@ Every run ended with no unrouted net and no router DRC violation.
 
 Each test runs in the legs below. The tests of one testbench and build share
 one Verilator model, so the coverage leg pays for two top-level compiles and
-three unit ones. Its tests are chosen so that every cover point of
+five unit ones. Its tests are chosen so that every cover point of
 `dv/cover_points.txt` is hit there.
 
 | Leg | Target | Tests |
 |---|---|---|
-| Simulator | `make test` (CI) | all 108 lines of `dv/tests.txt` |
-| Verilator with coverage | `make coverage` (CI) | the 43 tests on the `verilator:` lines of `dv/tests.txt`: 30 of build A, 9 of build B and 4 unit tests |
-| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 108 |
+| Simulator | `make test` (CI) | all 109 lines of `dv/tests.txt` |
+| Verilator with coverage | `make coverage` (CI) | the 46 tests on the `verilator:` lines of `dv/tests.txt`: 31 of build A, 9 of build B and 6 unit tests |
+| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 109 |
 
 ## Mutants
 
@@ -216,17 +216,17 @@ reported, but do not fail `make test`.
 | Formal environment | Requests are one cell only, so multi-cell packets and the link words between their cells are checked in simulation only. APB stays quiet. The safety proof is bounded at depth 24 and only the drop-mode property closes by induction. At 32 cells the free list cannot run empty within depth 24, so the hand-over of a released cell to an allocation in the same cycle was first met by the simulation form of the cell check, whose grant rule was then corrected in both forms. |
 | Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form stops counting after the first multicast or flushed multi-cell packet, and its bounds for builds A (49 cycles) and B (18 cycles) are derived, not proved. |
 | Admission comparison | Under release meetings most decisions lie between the reference model's bounds, so top_admit_meet checks them, and LOSSLESS_DROPS, only within those bounds. Only its quiet probes are exact. |
-| Watchdog visit | top_wd_phase sweeps picks and pause gaps across the visit of the watched queue, but no cover point confirms a pick in the write cycle of a visit. rp_pfcwd_chk asserts the outcome in every test. The watchdog's path from the time base through the storm compare to the queue flops is its thinnest in the full build. |
-| Counter forwarding branches | Four branches of the counter drain's forwarding in rp_csr_count need one queue's counter incremented every cycle while no other queue is pending, and the saturation branch of a pending count needs that count to overflow. No test reaches them (`make coverage`). |
-| Prefetch race | No test confirms a prefetch in flight while the tail link write of the same word is made. The rp_qmgr unit testbench counts such races and counted none. |
-| Descriptor buffer at its limit | No cover point confirms a descriptor write while decrements hold every other entry of the descriptor write buffer. rp_bufmgr_chk asserts that a free entry is always kept. |
-| Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. |
+| Watchdog visit | top_wd_visit_pick opens the pause gap 1 to 16 cycles before the watched queue's visit, so picks land in the write cycle of a visit that read the queue as watched (cp_pick_in_visit_write). rp_pfcwd_chk asserts the outcome in every test. The watchdog's path from the time base through the storm compare to the queue flops is its thinnest in the full build. |
+| Counter forwarding branches | unit_csr_small counts every counter of one queue in every cycle with no other queue pending, then past 0xFFFFFFFF. This reaches the drain's forwards from the wrote stage and the saturation of a drain (cp_counter_drain_forward, cp_counter_drain_saturated). The forwards need a counter of 16 queues or fewer, because with more segments the drain head takes at least three cycles to come back to a queue, so the counters of builds A and B never forward. The two forwards from the write stage cannot be reached, because the head always moves past the queue it has just drained, and are excluded with that reason. |
+| Prefetch race | The qmgr unit tests reach a tail link write of a word whose prefetch was taken in that cycle or the one before (cp_prefetch_meets_tail_write), in a phase that grants the cells of a picked head again while its prefetch is still held. No top-level test reaches it, because the prefetch would have to stay refused until the picked packet has left and its cells have been granted again. |
+| Descriptor buffer at its limit | A decrement enters only while three entries beyond those in flight are free, so decrements hold at most 5 of the 7 entries and never every entry but one. unit_bufmgr_desc_a reaches a descriptor write with 5 entries held by decrements and none by a descriptor (cp_descriptor_buffer_full). The formal-size unit tests cannot, because 32 cells give a bank too few packets. rp_bufmgr_chk asserts that a free entry is always kept. |
+| Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. A full write buffer refuses a read for at most two cycles in a row (four buffered writes of the read's bank), so a third cycle needs the walker's urgent turn on the same bank just before or after. No testbench holds rp_deq's read slice and the link RAM together under directed stimulus, and random top-level traffic has not met it. |
 | Credit overflow timing | The interface document gives no delay from a credit_return pulse to CREDIT_OVERFLOW and no rule for a read in the cycle of an overflow. top_credit_meet checks that a read and a clearing write see complementary sides of each overflow. |
 | RAM wrapper read flag | The read-hold flag and held word of rp_ram_sp's macro form have no reset, because the wrapper has no reset port. Its output is used only after a read, and `make gls` found every control output known after reset. |
 | Descriptor write buffer | rp_bufmgr_desc keeps a write buffer of its own with a write-back path, which repeats part of the logic of rp_wbuf. |
 | Checker hold checks | The hold checks of the m_pkt channel cover id, last and dest only, and those of s_dsc cover id only. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
-| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It queues each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification, so its network-control priority and DRR checks on copies are looser under pool pressure. A scratch probe on top_mc_random seed 1 saw the model list one copy (port 11, queue 0, near cycle 19,791) that the block did not append, while the model's end checks, which fail on any packet left in the model, passed; it was not followed further. |
+| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It lists each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification. The testbench checks the appends of every packet against the model's list, by queue and order, so a copy that the block appends later than that estimate takes its real append cycle. The block appended later for most copies (2,331 of 2,644 in top_mc_subsets), by at most 2 cycles on top_mc_random seed 1, because the estimate starts from the last grant and leaves out the way to the copy unit. The earlier probe that saw the model list a copy (port 11, queue 0, near cycle 19,791) that the block did not append was not reproduced on that seed in the simulator or under Verilator, nor on any multicast test or extra seed. In every run the block appended exactly the entries that the model listed. It left out only copies that the model had left undecided between its admission bounds, and those are settled as drops. No block fault was found. Both model effects fit the probe, which compared the model's queues with the block's at one cycle. |
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
