@@ -220,13 +220,13 @@ reported, but do not fail `make test`.
 | Counter forwarding branches | unit_csr_small counts every counter of one queue in every cycle with no other queue pending, then past 0xFFFFFFFF. This reaches the drain's forwards from the wrote stage and the saturation of a drain (cp_counter_drain_forward, cp_counter_drain_saturated). The forwards need a counter of 16 queues or fewer, because with more segments the drain head takes at least three cycles to come back to a queue, so the counters of builds A and B never forward. The two forwards from the write stage cannot be reached, because the head always moves past the queue it has just drained, and are excluded with that reason. |
 | Prefetch race | The qmgr unit tests reach a tail link write of a word whose prefetch was taken in that cycle or the one before (cp_prefetch_meets_tail_write), in a phase that grants the cells of a picked head again while its prefetch is still held. No top-level test reaches it, because the prefetch would have to stay refused until the picked packet has left and its cells have been granted again. |
 | Descriptor buffer at its limit | A decrement enters only while three entries beyond those in flight are free, so decrements hold at most 5 of the 7 entries and never every entry but one. unit_bufmgr_desc_a reaches a descriptor write with 5 entries held by decrements and none by a descriptor (cp_descriptor_buffer_full). The formal-size unit tests cannot, because 32 cells give a bank too few packets. rp_bufmgr_chk asserts that a free entry is always kept. |
-| Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. A full write buffer refuses a read for at most two cycles in a row (four buffered writes of the read's bank), so a third cycle needs the walker's urgent turn on the same bank just before or after. No testbench holds rp_deq's read slice and the link RAM together under directed stimulus, and random top-level traffic has not met it. |
+| Link-read refusal | No test holds a link read refused for more than two cycles while the dequeue read slice holds the next read. A full write buffer refuses a read for at most two cycles in a row (four buffered writes of the read's bank), so a third cycle needs the walker's urgent turn on the same bank just before or after. No testbench holds rp_deq's read slice and the link RAM together under directed stimulus, and a scratch cover point on it was not hit by any multicast test. |
 | Credit overflow timing | The interface document gives no delay from a credit_return pulse to CREDIT_OVERFLOW and no rule for a read in the cycle of an overflow. top_credit_meet checks that a read and a clearing write see complementary sides of each overflow. |
 | RAM wrapper read flag | The read-hold flag and held word of rp_ram_sp's macro form have no reset, because the wrapper has no reset port. Its output is used only after a read, and `make gls` found every control output known after reset. |
 | Descriptor write buffer | rp_bufmgr_desc keeps a write buffer of its own with a write-back path, which repeats part of the logic of rp_wbuf. |
 | Checker hold checks | The hold checks of the m_pkt channel cover id, last and dest only, and those of s_dsc cover id only. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
-| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It lists each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification. The testbench checks the appends of every packet against the model's list, by queue and order, so a copy that the block appends later than that estimate takes its real append cycle. The block appended later for most copies (2,331 of 2,644 in top_mc_subsets), by at most 2 cycles on top_mc_random seed 1, because the estimate starts from the last grant and leaves out the way to the copy unit. The earlier probe that saw the model list a copy (port 11, queue 0, near cycle 19,791) that the block did not append was not reproduced on that seed in the simulator or under Verilator, nor on any multicast test or extra seed. In every run the block appended exactly the entries that the model listed. It left out only copies that the model had left undecided between its admission bounds, and those are settled as drops. No block fault was found. Both model effects fit the probe, which compared the model's queues with the block's at one cycle. |
+| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It lists each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification. The testbench checks the appends of every packet against the model's list, by queue and order, so a copy that the block appends later than that estimate takes its real append cycle. The block appended later for most copies (2,331 of 2,644 in top_mc_subsets), by at most 2 cycles on top_mc_random seed 1, because the estimate starts from the last grant and leaves out the way to the copy unit. The earlier probe that saw the model list a copy (port 11, queue 0, near cycle 19,791) that the block did not append was not reproduced on that seed in the simulator or under Verilator, nor on any multicast test or extra seed. In every run the block appended exactly the entries that the model listed. It left out only copies that the model had left undecided between its admission bounds, and those are settled as drops. No block fault was found. Either model effect shows up in a probe that compares the model's queues with the block's at one cycle. |
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
