@@ -393,8 +393,8 @@ runner (``vl_`` runs).
                                   access on). Build B train sweep as in build A
    Storms at small settings       15 storms per build, each inside the interface window and   top_storm_small,
                                   the scan-visit bounds, one exactly at the lower bound       top_b_storm_small
-   Picks in a visit write         16 trials, no storm early or late, 3 picks in the write     vl_top_wd_visit_pick
-                                  cycle of a watched visit
+   Picks in a visit write         16 trials, no storm early or late, 3 picks in the write     top_wd_visit_pick,
+                                  cycle of a watched visit in each simulator                  vl_top_wd_visit_pick
    Internal unit cases            cp_counter_drain_forward 658 and                            vl_unit_csr_small,
                                   cp_counter_drain_saturated 170 hits, 11 prefetches met      vl_unit_qmgr_small_1,
                                   by a tail link write of their word, 13 descriptor writes    vl_unit_bufmgr_desc_a

@@ -131,7 +131,7 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list in the simulator | every test passes | 108 of 108 pass | `make test` |
+| Whole test list in the simulator | every test passes | 109 of 109 pass | `make test` |
 | Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,541 of 1,541), branches 99.9% (1,206 of 1,207), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point hit | 86 of 86 hit | `make coverage` |
 | Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs | `make formal` |
