@@ -23,11 +23,13 @@ dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_tm_prop_chk.sv
 dv/checkers/rp_admit_cover.sv
 dv/checkers/rp_bufmgr_cover.sv
+dv/checkers/rp_bufmgr_desc_cover.sv
 dv/checkers/rp_mcast_cover.sv
 dv/checkers/rp_qmgr_cover.sv
 dv/checkers/rp_sched_cover.sv
 dv/checkers/rp_pfcwd_cover.sv
 dv/checkers/rp_csr_cover.sv
+dv/checkers/rp_csr_count_cover.sv
 dv/checkers/rp_tm_cover.sv
 dv/tlm/rp_tm_model_pkg.sv
 dv/tb/rp_tb_pkg.sv
