@@ -342,8 +342,9 @@ module rp_lkp_trie #(
   // ==========================================================================
   // Read capture
   // ==========================================================================
-  // Two READs can reach their RAMs in one cycle only when software has more
-  // than one in flight. The lower level holds the later command, so it wins.
+  // The word goes out from the RAM outputs in the cycle after the access, so
+  // a later READ in another walk unit is never overtaken. Two READs in one
+  // cycle leave RDATA undefined, and the lower level is picked.
   reg     [  LEVELS:0] read_pick;
   reg     [LANE_W-1:0] read_word;
   integer              pick;
@@ -367,24 +368,7 @@ module rp_lkp_trie #(
     end
   end
 
-  reg              read_valid_reg;
-  reg [LANE_W-1:0] read_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= |level_read_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|level_read_valid) begin
-      read_data_reg <= read_word;
-    end
-  end
-
-  assign read_valid = read_valid_reg;
-  assign read_data  = read_data_reg;
+  assign read_valid = |level_read_valid;
+  assign read_data  = read_word;
 
 endmodule
