@@ -63,15 +63,15 @@ module rp_lkp_trie_chk #(
   logic [STAGES-1:0] valid_history;
   logic [STAGES-1:0] cmd_history;
   logic [`RP_LKP_OP_W*STAGES-1:0] op_history;
-  logic [1:0] read_history;
+  logic read_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_history <= '0;
-      read_history  <= '0;
+      read_history  <= 1'b0;
     end else begin
       valid_history <= {valid_history[STAGES-2:0], s_valid};
-      read_history  <= {read_history[0], |ram_read};
+      read_history  <= |ram_read;
     end
     cmd_history <= {cmd_history[STAGES-2:0], s_cmd};
     op_history  <= {op_history[`RP_LKP_OP_W*(STAGES-1)-1:0], s_op};
@@ -94,8 +94,8 @@ module rp_lkp_trie_chk #(
   else $error("route result bubble flag or operation differs from its slot");
 
   a_read_report :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid == read_history[1])
-  else $error("read word not reported in the cycle after its RAM data");
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid == read_history)
+  else $error("read word not reported in the cycle after its RAM access");
 
 endmodule
 

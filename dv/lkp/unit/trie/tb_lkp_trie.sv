@@ -308,13 +308,13 @@ module tb_lkp_trie;
       if (ram < LEVELS[g]) begin
         if (slot.op == `RP_LKP_OP_WRITE) node_image[ram][slot.addr] = slot.data;
         if (slot.op == `RP_LKP_OP_READ) begin
-          read_expected[entry+3*ram+2] = node_image[ram].exists(slot.addr) ?
+          read_expected[entry+3*ram+1] = node_image[ram].exists(slot.addr) ?
               node_image[ram][slot.addr] : '0;
         end
       end else if (slot.ram == `RP_LKP_RAM_RESULT) begin
         if (slot.op == `RP_LKP_OP_WRITE) result_image[slot.addr] = slot.data[15:0];
         if (slot.op == `RP_LKP_OP_READ) begin
-          read_expected[entry+3*LEVELS[g]+2] =
+          read_expected[entry+3*LEVELS[g]+1] =
               NODE_W'(result_image.exists(slot.addr) ? result_image[slot.addr] : 16'd0);
         end
       end
