@@ -304,9 +304,11 @@ module rp_lkp_csr #(
     end
   end
 
-  assign stage_we   = stage_we_reg;
-  assign root_we    = root_we_reg;
-  assign push_valid = push_reg;
+  // An access cut by reset before PREADY leaves nothing written, not even
+  // the staging buffer, which keeps its contents through reset
+  assign stage_we   = rst_n & stage_we_reg;
+  assign root_we    = rst_n & root_we_reg;
+  assign push_valid = rst_n & push_reg;
   assign reg_wdata  = wdata_reg;
   assign reg_wstrb  = wstrb_reg;
   assign push_op    = wdata_reg[25:24];
