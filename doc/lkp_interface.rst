@@ -411,7 +411,7 @@ specification (section 6).
    Trie level 0..10   222    64, 128, 256, 768, 2560, 7168, 256, 512,
                              1280, 1024, 1280
    Route result       16     28672
-   ACL level 0..7     30     64, 256, 512, 1024, 1024, 1024, 1024, 1024
+   ACL level 0..7     30     64, 256, 512, 1024, 1024, 1024, 1024, 2560
    Slot RAM 0..3      438    1024 each
    =================  =====  ==============================================
 

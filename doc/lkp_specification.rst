@@ -439,11 +439,11 @@ within 15%.
    ACL level 4       30     122     400     1024    30720
    ACL level 5       30     26      342     1024    30720
    ACL level 6       30     32      228     1024    30720
-   ACL level 7       30     44      200     1024    30720
-   All                                              5827072
+   ACL level 7       30     44      200     2560    76800
+   All                                              5873152
    ================  =====  ======  ======  ======  =========
 
-The default build holds 5,827,072 bits (5.56 Mbit) of table RAM, within the
+The default build holds 5,873,152 bits (5.60 Mbit) of table RAM, within the
 budget of 6 Mbit (6,291,456 bits). The study is run by ``make lkp-capacity``,
 which prints this table and fails if a peak exceeds its RAM, the default build
 fails a change or the total exceeds the budget. It takes under 20 seconds in
@@ -456,8 +456,8 @@ which the 1,024 buckets of the default build still hold.
 The tree also depends on how the rules arrive. Loaded in 32 changes of 32 rules
 each (``+RULE_CHUNK=32``), the same rule set leaves 1,136 to 1,564 words in ACL
 level 7 after the load, and with the same changes level 7 peaks at up to 2,046
-words and the buckets at up to 952 (seeds 1 to 3). The default build does not
-hold that, because ACL level 7 has 1,024 words.
+words and the buckets at up to 952 (seeds 1 to 3). ACL level 7 is given 2,560
+words so that the default build holds that too (``lkp_capacity_chunks``).
 
 7 Reset and Power
 =================

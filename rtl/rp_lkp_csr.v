@@ -22,7 +22,7 @@ module rp_lkp_csr #(
     parameter RESULT_DEPTH = 28672,
     parameter ACL_LEVELS = 8,
     parameter [32*`RP_LKP_MAX_ACL-1:0] ACL_DEPTHS = {
-      32'd1024, 32'd1024, 32'd1024, 32'd1024, 32'd1024, 32'd512, 32'd256, 32'd64
+      32'd2560, 32'd1024, 32'd1024, 32'd1024, 32'd1024, 32'd512, 32'd256, 32'd64
     },
     parameter BUCKETS = 1024,
     parameter QUEUE_DEPTH = 4,

@@ -36,7 +36,7 @@ package rp_lkp_route_pkg;
     build.trie_depth = '{64, 128, 256, 768, 2560, 7168, 256, 512, 1280, 1024, 1280};
     build.result_depth = 28672;
     build.acl_levels = 8;
-    build.acl_depth = '{64, 256, 512, 1024, 1024, 1024, 1024, 1024};
+    build.acl_depth = '{64, 256, 512, 1024, 1024, 1024, 1024, 2560};
     build.buckets = 1024;
     return build;
   endfunction
