@@ -43,6 +43,9 @@ def main():
     rows = {row["id"]: row for row in read_table(os.path.join(HERE, "mutants.tsv"))}
     proofs = sorted(os.path.splitext(name) for name in os.listdir(os.path.join(HERE, "equiv"))
                     if name.endswith((".eqy", ".ys")))
+    # Only the named mutants, where any are named
+    if sys.argv[1:]:
+        proofs = [proof for proof in proofs if proof[0] in sys.argv[1:]]
     if not proofs:
         print("FAIL  no equivalence proofs found")
         return 1
