@@ -242,8 +242,9 @@ address[15:0]}``.
 On the trie slot and the ACL slot, valid is high for a key or a bubble and
 cmd is high for a bubble only. A slot field that the slot does not use has no
 defined value. The head's lookup, command and commit events are high in the
-key register cycle of the slot. The route miss, ACL hit and error events count
-only in a cycle with ``evt_result`` high. A counter takes an event at the edge
+key register cycle of the slot. The route miss, ACL hit and error events are
+qualifiers of ``evt_result``: they are high only in a cycle with ``evt_result``
+high, and the register block counts them only then. A counter takes an event at the edge
 that ends the event's cycle, so a key accepted in cycle t is included in a
 LOOKUPS read performed from cycle t + 2.
 

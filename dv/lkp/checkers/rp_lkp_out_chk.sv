@@ -24,7 +24,10 @@ module rp_lkp_out_chk #(
     input logic [     RESULT_W-1:0] pop_data,
     input logic                     credit_return,
     input logic                     cmd_done,
-    input logic                     evt_result
+    input logic                     evt_result,
+    input logic                     evt_route_miss,
+    input logic                     evt_acl_hit,
+    input logic                     evt_error
 );
 
   logic pop;
@@ -90,6 +93,11 @@ module rp_lkp_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) evt_result == $past(join_lookup))
   else $error("rp_lkp_out: result event does not follow a join");
 
+  a_event_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_route_miss || evt_acl_hit || evt_error |-> evt_result)
+  else $error("rp_lkp_out: result qualifier without a result event");
+
 endmodule
 
 bind rp_lkp_out rp_lkp_out_chk #(
@@ -112,6 +120,9 @@ bind rp_lkp_out rp_lkp_out_chk #(
     .m_result_tag  (m_result_tag),
     .pop_data      (pop_data),
     .credit_return (credit_return),
+    .evt_route_miss(evt_route_miss),
+    .evt_acl_hit   (evt_acl_hit),
+    .evt_error     (evt_error),
     .cmd_done      (cmd_done),
     .evt_result    (evt_result)
 );
