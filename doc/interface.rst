@@ -340,6 +340,10 @@ late response is discarded, so a prefetch may read the link word of a cell
 already freed. ``q_inflight`` is also high while the successor comes from the
 queue's own prefetch.
 
+Link and copy prefetches are presented from a request register of rp_qmgr. A
+prefetch that the arbiter picks from the queue state is presented in the cycle
+after the pick (section 5.1 of the Rockport-TM Specification).
+
 A read channel's response comes exactly two cycles after the request handshake.
 A read returns the last value written by any write whose handshake completed in
 an earlier cycle. A cell is freed in the same cycle as, or after, the granted

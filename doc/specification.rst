@@ -248,6 +248,14 @@ successor prefetched by one read, so a backlogged queue of single-cell packets
 is picked at least once every 5 cycles. For a multi-cell head, rp_deq reads the
 successor from the last cell's link word during its walk.
 
+Each prefetch is presented to the link or copy link RAM from a request
+register. When a new head arrives with its QD known in that cycle (a popped
+next QD, a prefetch response or a head advance) and no other queue waits for a
+read, its read is loaded into the register in that cycle and presented in the
+next. Otherwise the prefetch arbiter loads it from the cycle after the head
+arrives, and a read refused by the RAM stays in the register until it is
+taken.
+
 5.2 Cell walk
 -------------
 

@@ -139,6 +139,7 @@ module rp_qmgr #(
   // verilog_format: on
 
   localparam [NUM_QUEUES-1:0] QUEUE_ONE = {{(NUM_QUEUES - 1) {1'b0}}, 1'b1};
+  localparam [`RP_LEN_W-1:0] ONE_CELL_LEN = `RP_CELL_BYTES;
 
   // ==========================================================================
   // Per-queue state, gathered for the shared muxes
@@ -152,6 +153,9 @@ module rp_qmgr #(
   wire    [         NUM_QUEUES-1:0] count_nonzero;
   wire    [         NUM_QUEUES-1:0] count_one;
   wire    [         NUM_QUEUES-1:0] count_multi;
+  wire    [         NUM_QUEUES-1:0] pf_next_ok;
+  wire    [         NUM_QUEUES-1:0] pf_arrive_ok;
+  wire    [    NUM_QUEUES*QD_W-1:0] next_qd;
   wire    [         NUM_QUEUES-1:0] pf_want;
   wire    [         NUM_QUEUES-1:0] det_request;
 
@@ -220,8 +224,9 @@ module rp_qmgr #(
   wire link_ready = app_queue_copy ? m_ctw_ready : m_ltw_ready;
   assign s_app_ready = rst_n & (app_drop ? det_take_drop : (~app_linked | link_ready));
 
-  wire app_fire = s_app_valid & s_app_ready;
-  wire app_drop_fire = app_fire & app_drop;
+  // A dropped append takes no link write, so its handshake is formed from
+  // the flush channel alone, which keeps the link readies off the drop events.
+  wire app_drop_fire = rst_n & s_app_valid & app_drop & det_take_drop;
   wire link_stall = s_app_valid & ~app_drop & app_linked & ~link_ready & rst_n;
 
   wire [`RP_LEN_W-1:0] app_len = s_app_qd[QD_LEN_LSB+:`RP_LEN_W];
@@ -248,6 +253,7 @@ module rp_qmgr #(
   wire                  pick_next_valid = |(next_valid & pick_dec);
   wire [NUM_QUEUES-1:0] pick_pf_live = ~pf_discard & pick_dec;
   wire [NUM_QUEUES-1:0] pf_present;
+  wire [NUM_QUEUES-1:0] pf_hold_dec;
   wire                  pf_fire;
   wire                  pick_pf_safe;
   reg  [      QD_W-1:0] pick_qd;
@@ -255,7 +261,7 @@ module rp_qmgr #(
   // A read fired in this cycle makes the queue safe as a pending one does.
   // The fire strobe comes late, after the bank check of the link port, so it
   // is ANDed in after the reduction instead of into every queue.
-  assign pick_pf_safe = |(pf_pending & pick_pf_live) | (pf_fire & (|(pf_present & pick_pf_live)));
+  assign pick_pf_safe = |(pf_pending & pick_pf_live) | (pf_fire & (|(pf_hold_dec & pick_pf_live)));
 
   integer p;
   always @* begin
@@ -265,7 +271,18 @@ module rp_qmgr #(
     end
   end
 
-  wire                   pick_fire = pick_valid & pick_head_valid;
+  wire            pick_fire = pick_valid & pick_head_valid;
+
+  // next QD of the picked queue
+  reg  [QD_W-1:0] pick_next_qd;
+
+  always @* begin
+    pick_next_qd = {QD_W{1'b0}};
+    for (p = 0; p < NUM_QUEUES; p = p + 1) begin
+      pick_next_qd = pick_next_qd | (next_qd[p*QD_W+:QD_W] & {QD_W{pick_dec[p]}});
+    end
+  end
+
   wire                   pick_need_succ = pick_multi & ~pick_next_valid & ~pick_pf_safe;
 
   reg                    ps_valid_reg;
@@ -300,9 +317,24 @@ module rp_qmgr #(
   // Successor prefetch
   // ==========================================================================
   wire [NUM_QUEUES-1:0] pf_fire_dec;
-  wire [NUM_QUEUES-1:0] pf_hold_dec;
   wire [NUM_QUEUES-1:0] rsp_dec;
+  wire [      GQ_W-1:0] rsp_queue;
   wire [      QD_W-1:0] rsp_qd;
+
+  // Direct reads, in the order response, head advance, pop
+  wire [ `RP_LEN_W-1:0] rsp_len = rsp_qd[QD_LEN_LSB+:`RP_LEN_W];
+  wire [ `RP_LEN_W-1:0] ha_len = ha_qd[QD_LEN_LSB+:`RP_LEN_W];
+  wire                  rsp_short = rsp_qd[QD_COPY_BIT] | (rsp_len <= ONE_CELL_LEN);
+  wire                  ha_short = ha_qd[QD_COPY_BIT] | (ha_len <= ONE_CELL_LEN);
+
+  wire                  rsp_pf_load = rsp_short & (|(rsp_dec & ~pf_discard & pf_arrive_ok));
+  wire                  ha_pf_load = ha_valid & ha_short & (|(ha_dec & ~pf_pending & pf_arrive_ok));
+  wire                  pick_pf_load = pick_fire & (|(pf_next_ok & pick_dec));
+
+  wire                  direct_load = rsp_pf_load | ha_pf_load | pick_pf_load;
+  wire [      GQ_W-1:0] direct_queue = rsp_pf_load ? rsp_queue : ha_pf_load ? ha_queue : pick_queue;
+  wire [NUM_QUEUES-1:0] direct_dec = rsp_pf_load ? rsp_dec : ha_pf_load ? ha_dec : pick_dec;
+  wire [      QD_W-1:0] direct_qd = rsp_pf_load ? rsp_qd : ha_pf_load ? ha_qd : pick_next_qd;
 
   rp_qmgr_prefetch #(
       .NUM_PORTS      (NUM_PORTS),
@@ -315,6 +347,10 @@ module rp_qmgr #(
       .rst_n          (rst_n),
       .head_qd        (head_qd),
       .pf_want        (pf_want),
+      .direct_load    (direct_load),
+      .direct_dec     (direct_dec),
+      .direct_queue   (direct_queue),
+      .direct_qd      (direct_qd),
       .m_lpf_valid    (m_lpf_valid),
       .m_lpf_ready    (m_lpf_ready),
       .m_lpf_cell     (m_lpf_cell),
@@ -330,6 +366,7 @@ module rp_qmgr #(
       .pf_fire_dec    (pf_fire_dec),
       .pf_hold_dec    (pf_hold_dec),
       .rsp_dec        (rsp_dec),
+      .rsp_queue      (rsp_queue),
       .rsp_qd         (rsp_qd)
   );
 
@@ -420,6 +457,9 @@ module rp_qmgr #(
           .count_one      (count_one[q]),
           .count_multi    (count_multi[q]),
           .pf_want        (pf_want[q]),
+          .pf_next_ok     (pf_next_ok[q]),
+          .pf_arrive_ok   (pf_arrive_ok[q]),
+          .next_qd        (next_qd[q*QD_W+:QD_W]),
           .pf_pending     (pf_pending[q]),
           .pf_discard     (pf_discard[q]),
           .det_request    (det_request[q]),

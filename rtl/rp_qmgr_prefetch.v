@@ -14,6 +14,10 @@ module rp_qmgr_prefetch #(
     rst_n,
     head_qd,
     pf_want,
+    direct_load,
+    direct_dec,
+    direct_queue,
+    direct_qd,
     m_lpf_valid,
     m_lpf_ready,
     m_lpf_cell,
@@ -29,6 +33,7 @@ module rp_qmgr_prefetch #(
     pf_fire_dec,
     pf_hold_dec,
     rsp_dec,
+    rsp_queue,
     rsp_qd
 );
 
@@ -49,6 +54,12 @@ module rp_qmgr_prefetch #(
   input  wire [NUM_QUEUES*QD_W-1:0] head_qd;
   input  wire [NUM_QUEUES-1:0]      pf_want;
 
+  // read of a new head, loaded directly
+  input  wire                       direct_load;
+  input  wire [NUM_QUEUES-1:0]      direct_dec;
+  input  wire [GQ_W-1:0]            direct_queue;
+  input  wire [QD_W-1:0]            direct_qd;
+
   // read channels
   output wire                       m_lpf_valid;
   input  wire                       m_lpf_ready;
@@ -67,6 +78,7 @@ module rp_qmgr_prefetch #(
   output wire [NUM_QUEUES-1:0]      pf_fire_dec;
   output wire [NUM_QUEUES-1:0]      pf_hold_dec;
   output wire [NUM_QUEUES-1:0]      rsp_dec;
+  output wire [GQ_W-1:0]            rsp_queue;
   output wire [QD_W-1:0]            rsp_qd;
   // verilog_format: on
 
@@ -76,17 +88,25 @@ module rp_qmgr_prefetch #(
   // ==========================================================================
   // Arbiter
   // ==========================================================================
-  // A request goes out straight from the arbiter. One that is not taken at
-  // once is parked in the hold register and presented from there until it
-  // is, so the arbiter may move on meanwhile without changing the payload.
+  // The arbiter loads its pick into the request register, and every request
+  // is presented from there, so the link and copy link RAM ports of the other
+  // units see no arbiter logic. The register takes a new pick in the cycle
+  // its request is taken, which keeps one request per cycle.
   reg                   pf_hold_valid_reg;
   reg  [      GQ_W-1:0] pf_hold_queue_reg;
   reg  [      ID_W-1:0] pf_hold_addr_reg;
   reg                   pf_hold_copy_reg;
+  reg  [NUM_QUEUES-1:0] pf_hold_dec_reg;
   reg  [NUM_QUEUES-1:0] pf_mask_reg;
 
   wire                  pf_any = |pf_want;
-  wire                  pf_commit = ~pf_hold_valid_reg & pf_any;
+  wire                  pf_free = ~pf_hold_valid_reg | pf_fire;
+  wire                  pf_commit = pf_free & pf_any;
+
+  // A new head whose address is known in the cycle it arrives has its read
+  // loaded directly when the arbiter has none, so a queue picked back to
+  // back loses no cycle to the register.
+  wire                  pf_load = pf_free & (pf_any | direct_load);
 
   // round robin over the queues that want a read
   // Both candidates are looked up and the pointer choice comes last, which
@@ -132,34 +152,38 @@ module rp_qmgr_prefetch #(
   // ==========================================================================
   // Request
   // ==========================================================================
-  wire            pf_out_valid = pf_hold_valid_reg | pf_any;
-  wire [GQ_W-1:0] pf_out_queue = pf_hold_valid_reg ? pf_hold_queue_reg : pf_pick_queue;
-  wire [ID_W-1:0] pf_out_addr = pf_hold_valid_reg ? pf_hold_addr_reg : pf_pick_addr;
-  wire            pf_out_copy = pf_hold_valid_reg ? pf_hold_copy_reg : pf_pick_copy;
+  wire [GQ_W-1:0] pf_out_queue = pf_hold_queue_reg;
+  wire            pf_out_copy = pf_hold_copy_reg;
 
-  assign m_lpf_valid = rst_n & pf_out_valid & ~pf_out_copy;
-  assign m_lpf_cell = pf_out_addr[CELL_W-1:0];
-  assign m_cpf_valid = rst_n & pf_out_valid & pf_out_copy;
-  assign m_cpf_copy = pf_out_addr[COPY_W-1:0];
+  assign m_lpf_valid = rst_n & pf_hold_valid_reg & ~pf_hold_copy_reg;
+  assign m_lpf_cell = pf_hold_addr_reg[CELL_W-1:0];
+  assign m_cpf_valid = rst_n & pf_hold_valid_reg & pf_hold_copy_reg;
+  assign m_cpf_copy = pf_hold_addr_reg[COPY_W-1:0];
 
   assign pf_fire = (m_lpf_valid & m_lpf_ready) | (m_cpf_valid & m_cpf_ready);
 
-  assign pf_hold_dec = (QUEUE_ONE << pf_hold_queue_reg) & {NUM_QUEUES{pf_hold_valid_reg}};
+  assign pf_hold_dec = pf_hold_dec_reg;
+  // A queue counts as presented from the cycle its pick loads the register,
+  // so a pop in that cycle drops the response as it does for a held one.
   assign pf_present = pf_hold_dec | (pf_pick & {NUM_QUEUES{pf_commit}});
-  assign pf_fire_dec = pf_present & {NUM_QUEUES{pf_fire}};
+  assign pf_fire_dec = pf_hold_dec & {NUM_QUEUES{pf_fire}};
 
   always @(posedge clk)
     if (!rst_n) pf_hold_valid_reg <= 1'b0;
-    else if (pf_out_valid) pf_hold_valid_reg <= ~pf_fire;
+    else if (pf_free) pf_hold_valid_reg <= pf_any | direct_load;
 
-  // The hold payload loads at every commit, taken or not, because it is read
-  // only while the hold is valid. This keeps the late fire strobe off its
-  // enable.
+  // The held queue is also kept one-hot, which keeps a decode off the
+  // request masks of every queue.
   always @(posedge clk)
-    if (pf_commit) begin
-      pf_hold_queue_reg <= pf_pick_queue;
-      pf_hold_addr_reg  <= pf_pick_addr;
-      pf_hold_copy_reg  <= pf_pick_copy;
+    if (!rst_n) pf_hold_dec_reg <= {NUM_QUEUES{1'b0}};
+    else if (pf_free)
+      pf_hold_dec_reg <= pf_any ? pf_pick : (direct_dec & {NUM_QUEUES{direct_load}});
+
+  always @(posedge clk)
+    if (pf_load) begin
+      pf_hold_queue_reg <= pf_any ? pf_pick_queue : direct_queue;
+      pf_hold_addr_reg  <= pf_any ? pf_pick_addr : direct_qd[QD_ID_LSB+:ID_W];
+      pf_hold_copy_reg  <= pf_any ? pf_pick_copy : direct_qd[QD_COPY_BIT];
     end
 
   always @(posedge clk)
@@ -201,9 +225,9 @@ module rp_qmgr_prefetch #(
 
   wire rsp_copy = rsp_tag_copy_reg[RSP_LAT-1];
   wire rsp_valid = rsp_tag_valid_reg[RSP_LAT-1] & (rsp_copy ? m_cpf_rsp_valid : m_lpf_rsp_valid);
-  wire [GQ_W-1:0] rsp_queue = rsp_tag_queue_reg[(RSP_LAT-1)*GQ_W+:GQ_W];
+  assign rsp_queue = rsp_tag_queue_reg[(RSP_LAT-1)*GQ_W+:GQ_W];
 
-  assign rsp_qd  = rsp_copy ? m_cpf_rsp_qd : m_lpf_rsp_data;
+  assign rsp_qd = rsp_copy ? m_cpf_rsp_qd : m_lpf_rsp_data;
   assign rsp_dec = (QUEUE_ONE << rsp_queue) & {NUM_QUEUES{rsp_valid}};
 
 endmodule

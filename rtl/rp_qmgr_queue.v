@@ -47,6 +47,9 @@ module rp_qmgr_queue #(
     count_one,
     count_multi,
     pf_want,
+    pf_next_ok,
+    pf_arrive_ok,
+    next_qd,
     pf_pending,
     pf_discard,
     det_request,
@@ -114,6 +117,9 @@ module rp_qmgr_queue #(
   output wire                   count_one;
   output wire                   count_multi;
   output wire                   pf_want;
+  output wire                   pf_next_ok;
+  output wire                   pf_arrive_ok;
+  output wire [QD_W-1:0]        next_qd;
   output wire                   pf_pending;
   output wire                   pf_discard;
   output wire                   det_request;
@@ -355,6 +361,17 @@ module rp_qmgr_queue #(
   assign pf_want = head_valid_reg & head_short & multi & ~next_valid_reg & ~pf_pending_reg &
       ~pf_hold & ~flush_pending_reg;
 
+  // Direct reads of a new head
+  // A pop that moves the next QD up, with two or more entries left behind
+  // it, or a successor that reaches a queue in flight with another entry
+  // behind it, can have the new head's read loaded at once.
+  wire [`RP_LEN_W-1:0] next_len = next_qd_reg[QD_LEN_LSB+:`RP_LEN_W];
+  wire next_short = next_qd_reg[QD_COPY_BIT] | (next_len <= ONE_CELL_LEN);
+
+  assign pf_next_ok = next_valid_reg & next_short & multi & ~two & ~pf_pending_reg & ~pf_hold &
+      ~flush_pending_reg;
+  assign pf_arrive_ok = inflight_reg & multi & ~next_valid_reg & ~pf_hold & ~flush_pending_reg;
+
   // ==========================================================================
   // Flush
   // ==========================================================================
@@ -403,6 +420,7 @@ module rp_qmgr_queue #(
   assign head_qd         = head_qd_reg;
   assign head_valid      = head_valid_reg;
   assign next_valid      = next_valid_reg;
+  assign next_qd         = next_qd_reg;
   assign tail_addr       = tail_addr_reg;
   assign tail_copy       = tail_copy_reg;
   assign pkt_count       = pkt_count_reg;
