@@ -101,6 +101,7 @@ module rp_admit #(
   // An alpha field a stands for 2^(a - 4), so the queue side of the threshold
   // compare is scaled by 2^4 and the pool side shifted left by a.
   localparam QSHIFT = 4;
+  localparam ALPHA_VALUES = 1 << ALPHA_W;
 
   localparam [LEN_W-1:0] MAX_LEN = `RP_MAX_LEN;
 
@@ -254,7 +255,7 @@ module rp_admit #(
 
   // Egress limits less the packet, one per destination port
   wire [NUM_PORTS-1:0] req_cand;
-  wire [NUM_PORTS*ALPHA_W-1:0] req_alpha;
+  wire [NUM_PORTS*ALPHA_VALUES-1:0] req_alpha_hot;
   wire [NUM_PORTS*THR_W-1:0] req_thr;
   wire [NUM_PORTS*CMP_W-1:0] req_mark;
 
@@ -279,8 +280,10 @@ module rp_admit #(
       wire [THR_W-1:0] ncells_w = {{(THR_W - NCELL_W) {1'b0}}, req_ncells};
 
       assign req_cand[gp] = req_dest_reg[gp] & ~|(q_dropmode[BASE+:QUEUES_PER_PORT] & qsel);
-      assign req_alpha[gp*ALPHA_W+:ALPHA_W] = alpha;
-      assign req_thr[gp*THR_W+:THR_W] = (size_w << alpha) - (ncells_w << QSHIFT);
+      for (gv = 0; gv < ALPHA_VALUES; gv = gv + 1) begin : g_alpha_hot
+        assign req_alpha_hot[gp*ALPHA_VALUES+gv] = (alpha == gv);
+      end
+      assign req_thr[gp*THR_W+:THR_W]  = (size_w << alpha) - (ncells_w << QSHIFT);
       assign req_mark[gp*CMP_W+:CMP_W] = {{(CMP_W - CNT_W) {1'b0}}, mark} - req_n_s;
     end
   endgenerate
@@ -288,35 +291,37 @@ module rp_admit #(
   // ==========================================================================
   // Precompute registers
   // ==========================================================================
-  reg                         pre_valid_reg;
-  reg                         pre_malformed_reg;
-  reg [          NCELL_W-1:0] pre_ncells_reg;
-  reg [            LEN_W-1:0] pre_length_reg;
-  reg [           PORT_W-1:0] pre_port_reg;
-  reg [           PRIO_W-1:0] pre_prio_reg;
-  reg [            PGI_W-1:0] pre_grp_reg;
-  reg [           NUM_PG-1:0] pre_sel_reg;
+  reg                              pre_valid_reg;
+  reg                              pre_malformed_reg;
+  reg [               NCELL_W-1:0] pre_ncells_reg;
+  reg [                 LEN_W-1:0] pre_length_reg;
+  reg [                PORT_W-1:0] pre_port_reg;
+  reg [                PRIO_W-1:0] pre_prio_reg;
+  reg [                 PGI_W-1:0] pre_grp_reg;
+  reg [                NUM_PG-1:0] pre_sel_reg;
   // Copies of the group select for the shared and headroom reads, which keep
   // each copy near 16 loads
-  reg [           NUM_PG-1:0] pre_sel_shared_reg;
-  reg [           NUM_PG-1:0] pre_sel_hdrm_reg;
-  reg [            QID_W-1:0] pre_queue_reg;
-  reg [       NUM_QUEUES-1:0] pre_qsel_reg;
-  reg [        NUM_PORTS-1:0] pre_dest_reg;
-  reg [        NUM_PORTS-1:0] pre_cand_reg;
-  reg                         pre_lossless_reg;
-  reg                         pre_q_lossless_reg;
-  reg [            CNT_W-1:0] pre_min_reg;
-  reg [            CNT_W-1:0] pre_xoff_reg;
-  reg [            CNT_W-1:0] pre_xon_reg;
-  reg [            CMP_W-1:0] pre_fit_reg;
-  reg [            CMP_W-1:0] pre_sh_full_reg;
-  reg [            CMP_W-1:0] pre_sh_part_reg;
-  reg [            CMP_W-1:0] pre_hd_full_reg;
-  reg [            CMP_W-1:0] pre_hd_part_reg;
-  reg [NUM_PORTS*ALPHA_W-1:0] pre_alpha_reg;
-  reg [  NUM_PORTS*THR_W-1:0] pre_thr_reg;
-  reg [  NUM_PORTS*CMP_W-1:0] pre_mark_reg;
+  reg [                NUM_PG-1:0] pre_sel_shared_reg;
+  reg [                NUM_PG-1:0] pre_sel_hdrm_reg;
+  reg [                 QID_W-1:0] pre_queue_reg;
+  reg [            NUM_QUEUES-1:0] pre_qsel_reg;
+  reg [             NUM_PORTS-1:0] pre_dest_reg;
+  reg [             NUM_PORTS-1:0] pre_cand_reg;
+  reg                              pre_lossless_reg;
+  reg                              pre_q_lossless_reg;
+  reg [                 CNT_W-1:0] pre_min_reg;
+  reg [                 CNT_W-1:0] pre_xoff_reg;
+  reg [                 CNT_W-1:0] pre_xon_reg;
+  reg [                 CMP_W-1:0] pre_fit_reg;
+  reg [                 CMP_W-1:0] pre_sh_full_reg;
+  reg [                 CMP_W-1:0] pre_sh_part_reg;
+  reg [                 CMP_W-1:0] pre_hd_full_reg;
+  reg [                 CMP_W-1:0] pre_hd_part_reg;
+  // The alpha of each destination is kept one-hot, so the shifts of the
+  // decision stage are an AND-OR with no decode of a high-fanout select.
+  reg [NUM_PORTS*ALPHA_VALUES-1:0] pre_alpha_hot_reg;
+  reg [       NUM_PORTS*THR_W-1:0] pre_thr_reg;
+  reg [       NUM_PORTS*CMP_W-1:0] pre_mark_reg;
 
   always @(posedge clk)
     if (!rst_n) pre_valid_reg <= 1'b0;
@@ -347,7 +352,7 @@ module rp_admit #(
       pre_sh_part_reg    <= req_sh_part;
       pre_hd_full_reg    <= req_hd_full;
       pre_hd_part_reg    <= req_hd_part;
-      pre_alpha_reg      <= req_alpha;
+      pre_alpha_hot_reg  <= req_alpha_hot;
       pre_thr_reg        <= req_thr;
       pre_mark_reg       <= req_mark;
     end
@@ -480,7 +485,7 @@ module rp_admit #(
       wire [NUM_PORTS-1:0] mark;
 
       for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_dest
-        wire [ALPHA_W-1:0] alpha = pre_alpha_reg[gp*ALPHA_W+:ALPHA_W];
+        wire [ALPHA_VALUES-1:0] alpha_hot = pre_alpha_hot_reg[gp*ALPHA_VALUES+:ALPHA_VALUES];
         wire [CNT_W-1:0] qused = dest_qused[gp*CNT_W+:CNT_W];
         wire [NCELL_W-1:0] extra_q = (gv == 1 && commit_same_queue && dec_adm_reg[gp]) ?
                                  dec_ncells_reg : {NCELL_W{1'b0}};
@@ -490,9 +495,23 @@ module rp_admit #(
         wire [THR_W-1:0] extra_q_w = {{(THR_W - NCELL_W) {1'b0}}, extra_q};
         wire [THR_W-1:0] extra_total_w = {{(THR_W - NCELL_W) {1'b0}}, extra_total};
 
-        wire signed [THR_W-1:0] load = (qused_w << QSHIFT) + (total_w << alpha);
+        reg [THR_W-1:0] total_shifted;
+        reg [THR_W-1:0] extra_total_shifted;
+        integer a;
+
+        always @(*) begin
+          total_shifted = {THR_W{1'b0}};
+          extra_total_shifted = {THR_W{1'b0}};
+          for (a = 0; a < ALPHA_VALUES; a = a + 1) begin
+            total_shifted = total_shifted | ((total_w << a) & {THR_W{alpha_hot[a]}});
+            extra_total_shifted = extra_total_shifted |
+                ((extra_total_w << a) & {THR_W{alpha_hot[a]}});
+          end
+        end
+
+        wire signed [THR_W-1:0] load = (qused_w << QSHIFT) + total_shifted;
         wire signed [THR_W-1:0] limit = pre_thr_reg[gp*THR_W+:THR_W] - (extra_q_w << QSHIFT) -
-                                        (extra_total_w << alpha);
+                                        extra_total_shifted;
         wire thr_ok = (load <= limit);
 
         wire signed [CMP_W-1:0] qused_s = {{(CMP_W - CNT_W) {1'b0}}, qused};
