@@ -433,22 +433,28 @@ module rp_pfcwd #(
   // ==========================================================================
   // Events
   // ==========================================================================
-  reg             storm_reg;
-  reg             restore_reg;
-  reg  [GQ_W-1:0] event_queue_reg;
-  wire            event_en;
+  // The event vectors are decoded ahead of their flops, so the counters of
+  // the register block take them straight from a register.
+  reg                   storm_reg;
+  reg                   restore_reg;
+  reg  [NUM_QUEUES-1:0] storm_event_reg;
+  reg  [NUM_QUEUES-1:0] restore_event_reg;
+  wire                  event_en;
+  wire [NUM_QUEUES-1:0] visit_dec = {{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << visit_queue_reg;
 
   assign event_en = storm_reg | restore_reg | storm | restore;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      storm_reg       <= 1'b0;
-      restore_reg     <= 1'b0;
-      event_queue_reg <= {GQ_W{1'b0}};
+      storm_reg         <= 1'b0;
+      restore_reg       <= 1'b0;
+      storm_event_reg   <= {NUM_QUEUES{1'b0}};
+      restore_event_reg <= {NUM_QUEUES{1'b0}};
     end else if (event_en) begin
-      storm_reg       <= storm;
-      restore_reg     <= restore;
-      event_queue_reg <= visit_queue_reg;
+      storm_reg         <= storm;
+      restore_reg       <= restore;
+      storm_event_reg   <= visit_dec & {NUM_QUEUES{storm}};
+      restore_event_reg <= visit_dec & {NUM_QUEUES{restore}};
     end
   end
 
@@ -475,9 +481,7 @@ module rp_pfcwd #(
 
   assign q_dropmode = dropmode_reg;
   assign q_paused = paused_reg;
-  assign evt_q_storm   = storm_reg ? ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << event_queue_reg) :
-      {NUM_QUEUES{1'b0}};
-  assign evt_q_restore = restore_reg ? ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << event_queue_reg) :
-      {NUM_QUEUES{1'b0}};
+  assign evt_q_storm = storm_event_reg;
+  assign evt_q_restore = restore_event_reg;
 
 endmodule
