@@ -139,11 +139,11 @@ cases below before it was taken.
         the fast-scan decision, the visit and one shared enable of fanout             by its own consume. The consume mask is decoded from  top_pwr_scan, rp_pfcwd_chk
         144, about 24 cells from a late input                                         registers and meets the visit in one AND, and the
                                                                                       queue pause flops have their own enables
-   19   In build B the prefetch fire strobe, which follows the link port's  High      A tag stage loads only behind a valid tag, and the    make synth,
-        bank check, enables every response tag stage, the hold payload and            hold payload at every commit, so the strobe enables   top_b_single_queue,
-        the safe flag of all 64 queues, and the round-robin mask takes a              the first tag stage alone. It is ANDed in after the   unit_qmgr_small_1
-        second prefix over the pick                                                   pick's reduction, and the mask reuses the prefix
-                                                                                      that found the first request
+   19   In build B the prefetch fire strobe, which follows the link port's  High      A tag stage loads only behind a valid tag, so the     make synth,
+        bank check, enables every response tag stage, the hold payload and            strobe enables the first tag stage and the request    top_b_single_queue,
+        the safe flag of all 64 queues, and the round-robin mask takes a              register alone. It is ANDed in after the pick's       unit_qmgr_small_1
+        second prefix over the pick                                                   reduction, and the mask reuses the prefix that found
+                                                                                      the first request
    ===  ==================================================================  ========  ====================================================  ==============================
 
 4 Coverage Notes
