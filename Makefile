@@ -39,7 +39,7 @@ MACRO_LIBS      = $(LIB_DIR)/fakeram7_2048x39.lib $(LIB_DIR)/fakeregfile_128x64.
                   $(LIB_DIR)/fakeregfile_64x64.lib
 
 # Layout runs: the formal build whole, then units at build A sizes
-PNR_RUNS       ?= build_formal rp_mcast rp_bufmgr rp_pfcwd rp_deq rp_sched
+PNR_RUNS       ?= build_formal rp_mcast rp_bufmgr rp_pfcwd rp_deq rp_sched rp_csr
 PNR_CORES      ?= 4
 PNR_WORK        = $(abspath $(BUILD_DIR)/pnr)
 

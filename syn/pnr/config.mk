@@ -42,12 +42,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    ?= 0.60
 
-# The scheduler alone has some 6,800 pins, which need a wider die edge than
-# its cells do, and a second hold repair for its configuration inputs.
-ifeq ($(PNR_RUN),rp_sched)
+# The scheduler alone has some 6,800 pins and the register block some 8,100,
+# which need a wider die edge than their cells do.
+ifneq ($(filter $(PNR_RUN),rp_sched rp_csr),)
 export CORE_UTILIZATION = 20
 export PLACE_DENSITY    = 0.45
-export POST_CTS_TCL     = $(abspath $(PNR_DIR)repair_hold.tcl)
+endif
+
+ifeq ($(PNR_RUN),rp_csr)
+export POST_MACRO_PLACE_TCL = $(abspath $(PNR_DIR)macro_orient.tcl)
 endif
 
 # ============================================================================
