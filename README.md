@@ -92,15 +92,17 @@ make lint test coverage elab formal mutants UNITS="rp_admit rp_bufmgr rp_mcast r
 | `make test-verilator` | The whole test list under Verilator (outside CI) |
 | `make synth` | Builds A and B synthesized and timed at the slow ASAP7 corner |
 | `make synth-units` | Each unit alone with build A parameters (or `UNITS=...`) |
-| `make pnr` | Layout of the formal build whole and of rp_mcast, rp_bufmgr, rp_pfcwd, rp_deq and rp_sched at build A sizes (outside CI) |
+| `make pnr` | Layout of the formal build whole and of rp_mcast, rp_bufmgr, rp_pfcwd, rp_deq, rp_sched and rp_csr at build A sizes (outside CI) |
 | `make equiv` | Each routed netlist of `make pnr` against its RTL (outside CI) |
 | `make gls` | The build A netlist of `make synth` in the simulator: the smoke test, and reset from an unknown start with every control output checked (outside CI) |
 
 The tools behind each target are named in `tools/README.rst`. Full build A,
-at about 391,000 cells, is too large for one layout run, so `make pnr` lays
+at about 423,000 cells, is too large for one layout run, so `make pnr` lays
 out the formal build (every unit at small size, 55,000 cells) and the units
-that fit at build A sizes. rp_admit, rp_qmgr and rp_csr are laid out only in
-the formal build.
+that fit at build A sizes. The rp_csr run places the register files of the
+event counters (two of 128 x 64 and two of 64 x 64 bits), the only
+register-file macros of the design, which the formal build holds in flops.
+rp_admit and rp_qmgr are laid out only in the formal build.
 
 ## Measured Results
 
@@ -132,15 +134,15 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
 | Whole test list in the simulator | every test passes | 108 of 108 pass | `make test` |
-| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,537 of 1,537), branches 99.6% (1,200 of 1,205), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,553 of 1,553), branches 99.6% (1,213 of 1,218), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point hit | 81 of 81 hit | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030; proofs rerun on this RTL by `dv/mutants/prove_equiv.py`) | `make mutants` |
-| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +19.6 ps, from `u_qmgr.u_prefetch.pf_hold_valid_reg` to the address of a copy link RAM macro in `u_mcast`; 391,345 cells, 66,080 flops | `make synth` |
-| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +130.3 ps, from `u_admit.pre_alpha_reg` to `u_admit.dec_admit_reg`; 158,852 cells, 27,493 flops | `make synth` |
-| Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model | `make gls` (gls_smoke) |
-| Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read | `make gls` (gls_reset_x) |
-| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | six of six runs pass (worst setup +252.6 ps, rp_mcast at the slow corner; worst hold +11.5 ps, rp_sched at the fast corner; no DRC violation, no unrouted net) | `make pnr` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs. After the timing changes, on a loaded machine, the drop-mode and trip proofs passed again, and the service and safety checks found no failure through bound 28 of 30 and step 19 of 24 before their 1,800 s limit | `make formal` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). After the timing changes the 13 rows of rp_admit, rp_qmgr and rp_pfcwd were rerun (10 killed, 3 equivalent), and the proofs rerun by `dv/mutants/prove_equiv.py` | `make mutants` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops | `make synth` |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops | `make synth` |
+| Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
+| Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_reset_x) |
+| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +671.1 ps, rp_sched at the slow corner; worst hold +25.1 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net). The rp_sched run ends at 62,943 cells against 98,401 with the ideal-edge hold basis | `make pnr` |
 | Routed netlists against their RTL | proved, with every x of the reference free | six of six proved, 30 s for the formal build and 20 s or less for each unit | `make equiv` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
@@ -151,27 +153,32 @@ figures that count for the clock.
 
 | Unit | Worst slack (ps) | Cells | Flops |
 |---|---|---|---|
-| rp_admit | +253.7 | 97,217 | 11,995 |
+| rp_admit | +347.3 | 98,200 | 12,349 |
 | rp_bufmgr | +413.2 | 13,974 | 2,693 |
-| rp_qmgr | +328.0 | 119,382 | 19,351 |
+| rp_qmgr | +313.0 | 123,672 | 19,495 |
 | rp_deq | +477.6 | 21,064 | 5,069 |
 | rp_sched | +340.3 | 48,158 | 9,672 |
-| rp_pfcwd | +389.0 | 13,523 | 2,979 |
+| rp_pfcwd | +361.5 | 14,107 | 3,259 |
 | rp_csr | +295.1 | 69,017 | 13,220 |
 | rp_mcast | +551.2 | 5,693 | 1,102 |
 
 Each layout run of `make pnr` gave the figures below at 2,600 ps. Cells are
 counted after synthesis and after layout (tap cells included, fill left out).
-Every run ended with no unrouted net and no router DRC violation.
+Every run ended with no unrouted net and no router DRC violation. The minimum
+input and output delays count from the clock's arrival at a flop of the run
+(`syn/pnr/rp_pnr.sdc`), since the flops on the other side of each port sit on
+the same clock tree. Timed from the ideal edge, as in release 1.0, they cost
+the rp_sched run 35,267 hold buffers.
 
 | Run | Cells | Setup WNS slow / fast (ps) | Worst hold slow / fast (ps) | Routed nets |
 |---|---|---|---|---|
-| build_formal | 54,881 / 60,571 | +888.7 / +1278.7 | +62.6 / +26.9 | 59,226 |
-| rp_mcast (8 macros) | 5,693 / 19,099 | +252.6 / +1024.6 | +62.0 / +18.8 | 9,822 |
-| rp_bufmgr (20 macros) | 13,974 / 54,820 | +446.0 / +1117.3 | +44.0 / +34.2 | 34,757 |
-| rp_pfcwd | 13,523 / 16,643 | +751.0 / +1304.8 | +43.7 / +33.2 | 16,485 |
-| rp_deq | 21,064 / 24,021 | +1037.2 / +1520.1 | +35.7 / +20.6 | 23,144 |
-| rp_sched | 48,158 / 98,401 | +488.2 / +1169.2 | +43.5 / +11.5 | 102,103 |
+| build_formal | 55,365 / 59,449 | +902.6 / +1315.1 | +56.2 / +26.6 | 58,126 |
+| rp_mcast (8 macros) | 5,693 / 16,491 | +1041.4 / +1333.1 | +61.4 / +25.1 | 7,206 |
+| rp_bufmgr (20 macros) | 13,974 / 44,077 | +783.5 / +1384.4 | +39.6 / +33.8 | 23,994 |
+| rp_pfcwd | 14,107 / 16,833 | +802.0 / +1326.3 | +75.8 / +34.7 | 16,654 |
+| rp_deq | 21,064 / 23,244 | +1028.6 / +1542.8 | +51.5 / +32.2 | 22,364 |
+| rp_sched | 48,158 / 62,943 | +671.1 / +1242.1 | +45.3 / +33.4 | 66,643 |
+| rp_csr (4 register files) | 69,017 / 89,020 | +861.8 / +1558.7 | +62.5 / +34.0 | 84,907 |
 
 ## Tests in each leg
 
@@ -196,10 +203,13 @@ M012 left the table because its line moved into the shared read stage
 unit. Rows follow their lines when a file is split: M011 and M032 now lie in
 the write buffer shared by the link and copy link RAMs (`rtl/rp_wbuf.v`), and
 M021's line became the decision read of the group counters, which now also
-serves the charge. Mutants proved equivalent (M013, M022, M026, M030) carry a
-proof in `dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI.
-CI runs the rows of every unit listed in `dv/mutants/ci_units.txt`, which
-names all eight.
+serves the charge. The prefetch request of the queue manager is now always
+presented from its register, so M009 moved from the request valid formed
+beside the register to the line that loads the register's valid. Mutants
+proved equivalent (M013, M022, M026, M030) carry a proof in
+`dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI. CI runs
+the rows of every unit listed in `dv/mutants/ci_units.txt`, which names all
+eight.
 
 ## Known Issues
 
@@ -209,9 +219,10 @@ reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Unit margin of rp_admit | rp_admit alone gave +253.7 ps (`make synth-units`), below the 260 ps aimed at for a unit alone. Its worst path, from the alpha select of the precompute stage to the decision register, was not changed by this release's edits to the unit, and earlier runs of the same logic gave +281.0 and +297.1 ps. |
-| Full-build margin | Full builds A and B meet 2.6 ns with +19.6 ps and +130.3 ps (`make synth`). Build A's worst path now runs from the queue manager's prefetch hold flag through the link read request and the copy-link bank select to a copy link RAM address in rp_mcast, a path between units with no flop on the way, which the unit runs do not see. Earlier runs of nearby RTL put the admission path from the alpha select to the decision register first (+63.9 ps and +85.0 ps). Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
-| Layout scope | rp_admit, rp_qmgr and rp_csr are laid out only in the formal build, so the register-file macros never go through layout. Input minimum delays are measured from the ideal clock edge, which cost rp_sched 35,267 hold buffers. |
+| Full-build margin | Full builds A and B meet 2.6 ns with +87.4 ps and +83.0 ps (`make synth`). The ten worst paths of each build lie inside one unit, in the counter drain of the register block and the admission decision (build A) and from an APB input into the watchdog counters (build B). The inter-unit path of release 1.0, from the prefetch hold flag of the queue manager to a copy link RAM address in rp_mcast (+19.6 ps), now starts at the prefetch request register. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Channels between units without a flop | The unit ports of `rtl/rp_tm.v` were traced one by one. Three requests still pass logic of their source unit after an input from another unit. The tail and copy link writes of rp_qmgr are formed from the append of rp_mcast through the queue's tail lookup, the pick of rp_sched is qualified in its own cycle by the status of rp_qmgr, rp_deq and rp_pfcwd, and the cell free of rp_deq follows the `m_deq` handshake. A registered link write needs its word forwarded to every read that can meet it and the head held until it is written, and a registered pick or cell free moves the status reads of section 6.3 of the interface document, or its release and grant rule of section 5, by one cycle, so none of the three was changed. Every other request and status between units leaves a flop or a FIFO, at most through a gate that splits or decodes registered values. The readies depend on their valid as section 4 of the interface document allows. |
+| Layout scope | rp_admit and rp_qmgr are laid out only in the formal build. The register files are laid out only in the rp_csr run, where the macro placer's mirrored placements had to be turned back to R0 by a hook (`syn/pnr/macro_orient.tcl`) to clear 438 router DRC violations at their pins. |
+| Port hold basis | The minimum port delays of a layout run count from one flop's clock pin, so the skew between that leaf and the flops of the neighbouring units is not modelled. The maximum delays still count from the ideal edge, so an input path of a run gains the tree's insertion delay and an output path loses it. |
 | Gate-level tests | Only the smoke test and the reset test run on the netlist, because the other top-level tests read nets inside the block. The reset test checks control outputs, not data outputs. |
 | Formal environment | Requests are one cell only, so multi-cell packets and the link words between their cells are checked in simulation only. APB stays quiet. The safety proof is bounded at depth 24 and only the drop-mode property closes by induction. At 32 cells the free list cannot run empty within depth 24, so the hand-over of a released cell to an allocation in the same cycle was first met by the simulation form of the cell check, whose grant rule was then corrected in both forms. |
 | Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form stops counting after the first multicast or flushed multi-cell packet, and its bounds for builds A (49 cycles) and B (18 cycles) are derived, not proved. |
