@@ -143,7 +143,7 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
 | Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_reset_x) |
 | Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +671.1 ps, rp_sched at the slow corner; worst hold +25.1 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net). The rp_sched run ends at 62,943 cells against 98,401 with the ideal-edge hold basis | `make pnr` |
-| Routed netlists against their RTL | proved, with every x of the reference free | six of six proved, 30 s for the formal build and 20 s or less for each unit | `make equiv` |
+| Routed netlists against their RTL | proved, with every x of the reference free | seven of seven proved, the rp_csr run with its register files compared at their pins. On a loaded machine the formal build took 672 s, rp_csr 880 s and every other unit 188 s or less | `make equiv` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
 port and build A parameters, gave the worst setup slacks below (`make
