@@ -250,8 +250,9 @@ successor from the last cell's link word during its walk.
 
 Each prefetch is presented to the link or copy link RAM from a request
 register. When a new head arrives with its QD known in that cycle (a popped
-next QD, a prefetch response or a head advance) and no other queue waits for a
-read, its read is loaded into the register in that cycle and presented in the
+next QD, a prefetch response or a head advance), no other queue waits for a
+read and the register is empty or its read is taken in that cycle, the new
+head's read is loaded into the register in that cycle and presented in the
 next. Otherwise the prefetch arbiter loads it from the cycle after the head
 arrives, and a read refused by the RAM stays in the register until it is
 taken.
