@@ -137,7 +137,7 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,553 of 1,553), branches 99.6% (1,213 of 1,218), 3 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point hit | 81 of 81 hit | `make coverage` |
 | Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs. After the timing changes, on a loaded machine, the drop-mode and trip proofs passed again, and the service and safety checks found no failure through bound 28 of 30 and step 19 of 24 before their 1,800 s limit | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). After the timing changes the 13 rows of rp_admit, rp_qmgr and rp_pfcwd were rerun (10 killed, 3 surviving as equivalent). Of the proofs rerun by `dv/mutants/prove_equiv.py`, M013's passed and those of the rp_admit rows M022, M026 and M030 had not finished on the loaded machine | `make mutants` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). After the timing changes the 13 rows of rp_admit, rp_qmgr and rp_pfcwd were rerun (10 killed, 3 surviving as equivalent). The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
 | Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops | `make synth` |
 | Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops | `make synth` |
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
