@@ -358,7 +358,10 @@ module tb_lkp_acl_tables;
         fail($sformatf("%s, bank %0d: %s", where, bank, problem));
       end else if ({got_hit, got_rule, got_action} != {want_hit, want_rule, want_action}) begin
         fail($sformatf(
-             "%s, bank %0d, seq %0d: family %0d src %h dst %h proto %0d ports %0d %0d l4 %0d dscp %0d flags %h port %0d: walk %0d %0d %h, model %0d %0d %h",
+             {
+               "%s, bank %0d, seq %0d: family %0d src %h dst %h proto %0d ports %0d %0d ",
+               "l4 %0d dscp %0d flags %h port %0d: walk %0d %0d %h, model %0d %0d %h"
+             },
              where,
              bank,
              n,
