@@ -173,3 +173,49 @@ The notes below give the parts of a case that its tests do not reach.
                            rp_pfcwd_chk asserts the outcome of every visit, but no cover point
                            confirms a pick in the write cycle of a visit.
    ====  ================  ==========================================================================
+
+5 Lookup Block
+==============
+
+The plan of the lookup block was reviewed before design work in the same way.
+The findings below are those that held for the plan, with the fix taken and
+the test that covers each. Test names are those of ``dv/lkp/tests.txt``.
+
+.. table:: Lookup review findings
+
+   ===  ==================================================================  ========  ====================================================  ==============================
+   No.  Failing case                                                        Severity  Fix                                                   Covered by
+   ===  ==================================================================  ========  ====================================================  ==============================
+   L1   A rule copied into some 300 buckets is changed by in-place writes   High      Each slot has a live bit per root bank. New and       lkp_l1_many_buckets,
+        over thousands of cycles, so lookups in between see the new rule              changed slots are written live in the standby bank    lkp_commit_traffic
+        for some destinations and the old one for others                              only, a commit makes the change visible at once, and
+                                                                                      follow-up writes set or clear the other bit
+   L2   One command at a time, with APB staging and a forced slot per       High      A command queue of four entries with their data, a    lkp_l2_queue_overlap,
+        command, takes about 3,000 cycles for a route change and 37,500               staging buffer that keeps its contents, and one slot  lkp_update_rate
+        for a wide rule, which misses the update rates                                RAM per bucket slot
+   L3   A default action held in a register outside the root banks          Medium    The default action is part of each family's ACL root  lkp_l3_default
+        changes before the commit, so lookups in between see a default                entry in both banks and changes with the commit
+        that neither policy has
+   L4   A key's last RAM reads (bucket and route result) come up to 35      Low       Idle is counted from the pipeline draining            lkp_l4_idle_drain, lkp_idle
+        cycles after the key, past "16 cycles after the last lookup"
+   L5   Priority ties broken by slot position make a result depend on       Low       Ties go to the lower rule ID, in the block and the    lkp_l5_priority_ties,
+        where software placed the rules                                               model                                                 unit_rule_compare
+   ===  ==================================================================  ========  ====================================================  ==============================
+
+The RTL was then read against the documents by working the cases of the
+plan through it cycle by cycle, and the tests found one fault of their own.
+The cases below held for the RTL and were fixed.
+
+.. table:: Lookup RTL cases
+
+   ===  ==================================================================  ========  ====================================================  ==============================
+   No.  Failing case                                                        Severity  Fix                                                   Covered by
+   ===  ==================================================================  ========  ====================================================  ==============================
+   L6   A READ of a trie level and a READ of an ACL level launched in       Low       The trie reports a READ word in the cycle after its   unit_trie_walk,
+        adjacent slots reach rp_lkp_upd in one cycle, because the trie                RAM access, like the other walks                      rp_lkp_trie_chk
+        word passed an extra flop, and RDATA keeps the older READ
+   L7   m_result_valid stays high in the first cycle of a reset while       Medium    m_result_valid is gated with rst_n                    lkp_reset_traffic,
+        results wait in the FIFO                                                                                                            lkp_reset_command
+   L8   An APB write performed in the last cycle before a reset still       Low       A write cut by a reset before PREADY writes nothing   lkp_reset_command (a CMD
+        lands in the staging buffer after the reset begins                                                                                  write cut by the reset)
+   ===  ==================================================================  ========  ====================================================  ==============================
