@@ -5,6 +5,11 @@ aggregation switch. It manages cell pointers and packet descriptors for a
 4 MiB buffer of 16,384 cells of 256 bytes, and never touches payload. The
 packet buffer, the MACs and the ingress pipeline sit outside the block.
 
+The repository also holds the route and ACL lookup block (`rp_lkp`), a
+companion block for the ingress pipeline of the same switch that is usable
+alone, with its own top, file list, testbench, documents and make targets. Its
+section follows the traffic manager's.
+
 ```
               s_enq                                   m_grant
  ingress ───────────► rp_admit ──► rp_bufmgr ─────────────────► ingress writer
@@ -31,6 +36,13 @@ setup or hold slack, every routed netlist is proved equal to its RTL, and the
 build A netlist passes its gate-level tests. No test, proof or check of this
 release shows data corruption or a hang. The known issues at the end list the
 thin margins and the cases that the checks do not reach.
+
+Since the release, the queue manager's prefetch request leaves a register, the
+admission path was shortened, the layout runs time their minimum port delays
+from a launching flop and lay out the register files, the testbench compares
+every multicast packet's appends with the model, and tests reach four cases
+that release 1.0 did not. The figures below are those of the current RTL
+unless a row says otherwise.
 
 ## Features
 
@@ -66,28 +78,39 @@ thin margins and the cases that the checks do not reach.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL (Verilog-2005) and the file lists `rp_tm.f`, `build_a.f`, `build_b.f`, `build_formal.f` |
-| dv/ | Testbenches, reference model, bound checkers with shared channel properties (`dv/checkers/rp_chk_pkg.sv`) and cover points, test list, formal harness (`dv/formal`), gate-level tests (`dv/gls`), mutants |
-| doc/ | Specification, interface and register map, verification plan, design review |
+| rtl/ | RTL (Verilog-2005) and the file lists `rp_tm.f`, `build_a.f`, `build_b.f`, `build_formal.f`, and the lookup block's `rp_lkp*.v`, `rp_lkp.f` and `lkp_default.f` |
+| dv/ | Testbenches, reference model, bound checkers with shared channel properties (`dv/checkers/rp_chk_pkg.sv`) and cover points, test list, formal harness (`dv/formal`), gate-level tests (`dv/gls`), mutants; the lookup block's testbench in `dv/lkp` |
+| doc/ | Specification, interface and register map, verification plan, design review, and the lookup block's `lkp_*.rst` |
 | syn/ | Timing constraints, macro black boxes, layout configuration and constraints (`syn/pnr`) |
-| include/ | C register header |
+| include/ | C register headers of both blocks |
 | tools/ | Commands of the team's simulator, synthesis, layout and equivalence tools, and their versions |
 
 ## Running
 
-The test command, run by CI (`.ci/run`), is:
+The test command is `bash .ci/run`, which CI runs on a clean clone. It runs
+these targets for both blocks, with the formal proofs beside the other legs:
 
 ```
-make lint test coverage elab formal mutants UNITS="rp_admit rp_bufmgr rp_mcast rp_qmgr rp_deq rp_sched rp_pfcwd rp_csr"
+make lint
+make test SKIP_RERUNS=1
+make coverage
+make elab
+make formal
+make mutants UNITS="<units of dv/mutants/ci_units.txt>" BASELINES="build/tests/*/results.tsv"
 ```
+
+In CI the tests on the `verilator:` lines run only in the coverage leg, which
+judges them under Verilator, and the mutant baselines reuse the tests that
+passed in the simulator leg, so no test runs twice to the same end. Outside CI
+`make test` runs every line of both lists in the simulator.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build, Verible format and style checks |
-| `make test` | Every test of `dv/tests.txt` in the simulator, in parallel by core count, ending with `N passed, N failed` |
-| `make coverage` | The tests on the list's `verilator:` lines under Verilator with line, branch and cover-point coverage, merged over builds A and B; fails below 90% lines or branches of `rtl/`, on an exclusion without a reason or that no longer matches, and on a cover point of `dv/cover_points.txt` that is missing or unhit |
+| `make test` | Every test of `dv/tests.txt` and `dv/lkp/tests.txt` in the simulator, in parallel by core count, ending with `N passed, N failed` and the processor time |
+| `make coverage` | For each block, the tests on its list's `verilator:` lines under Verilator with line, branch and cover-point coverage; the traffic manager's merged over builds A and B against `rtl/`, the lookup block's against `rtl/rp_lkp*`; fails below 90% lines or branches, on an exclusion without a reason or that no longer matches, and on a cover point of the block's `cover_points.txt` that is missing or unhit |
 | `make elab` | The whole design of each build checked for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | The SymbiYosys proofs of `dv/formal/rp_tm.sby` on the formal build |
+| `make formal` | The SymbiYosys proofs of `dv/formal/rp_tm.sby` on the formal build of the traffic manager |
 | `make mutants UNITS=...` | The mutant rows of the named units, each against its test |
 | `make test-verilator` | The whole test list under Verilator (outside CI) |
 | `make synth` | Builds A and B synthesized and timed at the slow ASAP7 corner |
@@ -207,9 +230,19 @@ serves the charge. The prefetch request of the queue manager is now always
 presented from its register, so M009 moved from the request valid formed
 beside the register to the line that loads the register's valid. Mutants
 proved equivalent (M013, M022, M026, M030) carry a proof in
-`dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI. CI runs
-the rows of every unit listed in `dv/mutants/ci_units.txt`, which names all
-eight.
+`dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI.
+
+A second draw of 30 rows (M033 to M062) covers the seven units of the lookup
+block. The first run left nine rows alive under the tests of the draw. Three
+are caught by the test that reaches their line (M033 and M051 by lkp_pslverr,
+M059 by lkp_registers), M050 is caught by the result join checker's rule that
+a result qualifier comes only with a result event, three are proved
+equivalent (M044, M048, M052 at the default build's sizes), and two
+are waived with their reasons in the table (M035, M036): each changes a value
+that the rest of the block never observes, and a proof would need the whole
+block with its RAMs. CI runs the rows of every unit listed in
+`dv/mutants/ci_units.txt`, which names the eight traffic-manager units and the
+seven lookup units.
 
 ## Known Issues
 
@@ -242,3 +275,137 @@ reported, but do not fail `make test`.
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
 | CI run time | `.ci/run` on a clean clone took 19.8 minutes on 8 cores (202 passed, 0 failed) with 136 CPU-minutes of work. Every leg is bound by the processor, so a 2-core machine is estimated at about 70 minutes, inside the 120-minute limit; it was not measured there. The build A Verilator testbench puts every test into one C++ function, so its largest file is compiled at -O0. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
+
+# Route and ACL Lookup Block
+
+The lookup block (`rp_lkp`) serves the ingress pipeline of the same switch and
+is usable alone: it shares no port with `rp_tm`. For each key of header fields
+it returns the longest-prefix-match route of the destination address in the
+key's VRF and family, and the highest-priority ACL rule that matches the key,
+at one key per cycle with a fixed latency of 38 cycles. Both searches are
+algorithmic. Routes sit in a tree-bitmap trie of stride 6 per VRF and family,
+and rules in buckets of four slots at the leaves of a decision tree of bit
+cuts per family, with every trie and tree level in a single-port RAM of its
+own. Software writes the tables through APB while lookups run. Its commands
+travel down the pipeline as bubbles in order with the keys, so every lookup
+sees a whole table, old or new, and the update sequence on each result names
+the table state it saw.
+
+```
+         s_key                                                             m_result
+ ingress ─────► rp_lkp_head ─► rp_lkp_trie: trie levels 0..10 ─► result RAM ─┐  ▲
+                key register,                                                ▼  │
+                roots in 2    ─► rp_lkp_acl: ACL levels 0..7 ─► delay ─► rp_lkp_rule ─► rp_lkp_out
+                banks, slot                                     4 slot RAMs,     join, FIFO
+                arbiter,                                        compare             │
+                credits ◄──── command bubbles ──┐                                   │ completions
+ APB4 ──► rp_lkp_csr ──► rp_lkp_upd: staging buffer, command queue ◄────────────────┘
+```
+
+## Lookup Features
+
+- One lookup accepted per cycle, latency fixed at 38 cycles for every family
+  and walk depth, results in key order.
+- Routes: 16 VRFs by default, IPv4 /0 to /32 and IPv6 /0 to /64, tree bitmap
+  of stride 6 whose nodes hold the /24 and /48 of the level above, 11 trie
+  levels and a route result RAM, the /0 in the root entry.
+- ACL: decision tree of up to 8 levels of cuts of 1 to 6 key bits at any offset,
+  buckets of four slots compared in parallel (prefixes, port ranges, masked
+  protocol, DSCP, TCP flags and ingress port, L4 required), lowest priority
+  then lowest rule ID, default action per family in the root entry.
+- Hitless update: command queue of four entries with their data, a staging
+  buffer that keeps its contents, bubbles in the head slots that keys leave
+  free or, after 15 keys in a row, one forced slot; two root banks flipped by a
+  commit, and a live bit per bank in every rule slot.
+- Structure errors (address past a RAM, walk past its family's last level,
+  cut at the last ACL level or a malformed node) end the walk without a read,
+  flag the result and are counted, with the first one captured.
+- APB4 registers with counters, read capture and error capture, and a C header
+  (`include/rp_lkp_regs.h`).
+- No RAM enable for a slot that does not read it, and none once the pipeline
+  has drained.
+
+## Lookup Build and Layout
+
+The default build is the top's defaults (`rtl/lkp_default.f`). Its RAM sizes
+come from the capacity study of the lookup specification, section 6, and hold
+5,873,152 bits (5.60 Mbit) of tables.
+
+| Item | Files |
+|---|---|
+| RTL | `rtl/rp_lkp*.v`, `rtl/rp_lkp_defs.vh`, file list `rtl/rp_lkp.f`; shares `rtl/rp_ram_sp.v` |
+| Testbench | `dv/lkp/tb` (top testbench), `dv/lkp/tlm` (reference model, table managers, generators, capacity study), `dv/lkp/checkers`, `dv/lkp/unit`, test list `dv/lkp/tests.txt` |
+| Documents | `doc/lkp_interface.rst`, `doc/lkp_specification.rst`, `doc/lkp_verification_plan.rst`, section 5 of `doc/design_review.rst` |
+
+## Lookup Targets
+
+`make lint`, `make test`, `make coverage` and `make elab` cover the lookup
+block with the traffic manager. The targets below take it alone.
+
+| Target | What it runs |
+|---|---|
+| `make lkp-lint` | Verilator `-Wall` and slang on the default build, Verible format and style checks |
+| `make lkp-test` | Every test of `dv/lkp/tests.txt` in the simulator |
+| `make lkp-coverage` | The tests on the list's `verilator:` lines under Verilator with line, branch and cover-point coverage of `rtl/rp_lkp*` |
+| `make lkp-test-verilator` | The whole lookup list under Verilator (outside CI) |
+| `make lkp-elab` | The default build checked for latches, loops and undriven or multiply driven nets |
+| `make lkp-capacity` | The capacity study: default tables from the generators, words per RAM |
+| `make lkp-synth` | The default build synthesized and timed at the slow corner |
+| `make lkp-synth-units` | Each lookup unit alone with the default parameters |
+
+## Lookup Measured Results
+
+Each figure names the test (in `dv/lkp/tests.txt`) or the target that measured
+it.
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Lookup rate with no command pending | one per cycle | 5,000 keys in 5,000 cycles | `make lkp-test` (lkp_full_rate) |
+| Latency | fixed, at most 48 cycles | 38 cycles for every result | `make lkp-test` (lkp_full_rate; every test checks it) |
+| Lookup rate with commands pending every cycle | at least 15 of 16 slots | 0.9375 per cycle, 15.00 of 16 | `make lkp-test` (lkp_cmd_pending) |
+| Capacity | 16,384 IPv4 and 4,096 IPv6 prefixes over 16 VRFs and 1,024 rules, every one looked up correctly | all loaded through APB in 2.86 M cycles, 21,504 lookups equal to the model | `make lkp-test` (lkp_capacity) |
+| Table RAM of the default build | within 6 Mbit | 5,873,152 bits (5.60 Mbit); peaks of 40,000 route and 4,000 ACL changes fit | `make lkp-capacity` |
+| Update rate with keys every cycle | 100,000 route and 10,000 ACL changes a second together, every result equal to the model | both rates met (2.0% of the window spent on changes; the mix runs at 33 times the target back to back), 0.998 lookups per cycle meanwhile, every result equal to the model at its update sequence | `make lkp-test` (lkp_update_rate) |
+| Idle | zero RAM enables within 16 cycles of draining | last enable 3 cycles before draining after keys, at least 6 before after a READ | `make lkp-test` (lkp_idle, lkp_l4_idle_drain) |
+| Review findings L1 to L5 | fixed as in the design review | a wide rule in 64 buckets changed by one commit with no mixed result (L1); commands overlap APB in 3,237 of 3,483 cycles (L2); 1,518 results kept the old default until the commit (L3); a lone key's last enable at +35 of 38 (L4); ties always to the lower rule ID (L5) | `make lkp-test` (lkp_l1_many_buckets to lkp_l5_priority_ties) |
+| Structure errors and register errors | each flagged, counted and captured; every PSLVERR case | 15 structure-error cases and 100 PSLVERR cases as the interface document says | `make lkp-test` (lkp_errors, lkp_pslverr) |
+| Clock, default build, slow corner | 2.6 ns, no negative slack | worst setup slack +346.9 ps, in the decode stage of trie level 3; 146,576 cells, 42,562 flops, 160 RAM macros | `make lkp-synth` |
+
+Each unit alone, with 500 ps input and output delays on every port and the
+default parameters, gave the slacks below (`make lkp-synth-units`), against
+the 260 ps aimed at for a unit alone.
+
+| Unit | Worst slack (ps) | Cells | Flops |
+|---|---|---|---|
+| rp_lkp_head | +890.6 | 16,367 | 3,377 |
+| rp_lkp_trie | +498.0 | 48,715 | 12,629 |
+| rp_lkp_acl | +871.6 | 58,302 | 17,790 |
+| rp_lkp_rule | +735.3 | 12,120 | 2,352 |
+| rp_lkp_upd | +685.3 | 10,007 | 2,776 |
+| rp_lkp_out | +937.3 | 12,154 | 3,382 |
+| rp_lkp_csr | +839.4 | 1,665 | 316 |
+
+LKP_CI_RESULTS
+
+## Lookup Known Issues
+
+The list below holds the checks not yet run and every known weakness of the
+lookup block. The tests listed in `dv/lkp/known_issues.txt` still run and are
+reported, but do not fail `make test`.
+
+| Item | Reason |
+|---|---|
+| Closure not yet run | The lookup block has no formal build or proofs, no layout, no equivalence check and no gate-level run yet. Only `make lkp-synth` times it. |
+| RAM macros | The RAM wrapper maps every array over 4,096 bits to 2,048 x 39 macros, so the default build's 5.60 Mbit of tables take 160 macros (12.8 Mbit of macro bits). A slot RAM of 1,024 words fills half of each of its 12 macros, and trie level 0 of 64 words takes 6. |
+| RAM wrapper row select | The wrapper's row select of the last read is wider than its row count where that count is not a power of two (the route result RAM has 14 rows, trie level 5 four), so synthesis warns of a read past the end of the row vector. Those rows are never addressed. |
+| Flops carried by bubbles | A bubble carries its whole write data down both walks, 222 bits through every trie stage and 438 through every ACL stage, which costs about 12,600 flops in the trie and most of the ACL walk's 17,800. |
+| Decision tree under churn | The ACL table manager never merges a subtree back into a leaf when rules leave, so the live buckets grow from 356 at load to about 730 after 4,000 random changes, and a long churn needs a periodic rebuild of a family's tree. A rebuild of an ancestor holds the old and new subtrees until the commit. Rules loaded in small changes leave a deeper tree, which is why ACL level 7 has 2,560 words. |
+| Table manager limits | The ACL manager chooses cuts greedily and is refused rule sets whose overlap is larger than the generator's (duplicate match sets, many full wildcards), and it has no rollback when a RAM runs out in the middle of a change. The rule generator gives each kind of rule its own server nets and unique match sets, which keeps the overlap low. The route generator puts every VRF under 10.0.0.0/8 and one IPv6 /32, so trie levels 0 to 2 stay small. |
+| Two READs at once | RDATA is undefined when two READs reach their RAMs in one cycle, so software keeps one READ in flight. Two ACL levels read together are ORed. |
+| Same rule ID twice in a bucket | Two slots of one bucket with the same rule ID and priority but different actions resolve by slot position. Software never writes this. |
+| Checker bounds | The port checker derives the cycles in which a forced slot may hold `s_key_ready` low from the CMD writes it sees, with three cycles of slack, and brackets the credit return between one and three cycles instead of checking exactly two. Exact latency is checked when the FIFO is empty, and at least 38 cycles otherwise. |
+| Untested meeting rules | No test checks a counter at 0xFFFFFFFF through the top level or the same-cycle rules of interface section 10 (a clearing write with an increment, an ERR_INFO clear with a flagged result, a read with an increment). The counters' saturation was simulated only in a review bench that is not kept. |
+| Cover points from the ports | Four cover points are inferred from the ports rather than the internal timing: the commit with the FIFO full, the switching write between two levels, and the two priority-tie points. |
+| Random start state | lkp_random_init has no Verilator form and runs in the simulator only. |
+| Capacity load without traffic | lkp_capacity loads the default tables with no keys flowing, to keep it short. Loading under traffic is tested by lkp_update_rate on a smaller table, whose changes are small. Wide-rule ACL changes are tested only by lkp_l1_many_buckets, with 64 buckets. |
+| Mutants waived | M035 and M036 are waived with their reasons in `dv/mutants/mutants.tsv`, because each changes a value that nothing past the join observes and a proof would need the whole block. M052 is equivalent only with eight ACL levels. |
