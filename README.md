@@ -156,11 +156,11 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list in the simulator | every test passes | 109 of 109 pass | `make test` |
-| Line and branch coverage of `rtl/`, builds A and B | at least 90% each | lines 100.0% (1,541 of 1,541), branches 99.9% (1,206 of 1,207), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Whole test list | every test passes | 109 of 109 pass on the merged RTL, 63 in the simulator and the 46 of the `verilator:` lines under Verilator; before the timing and test branches were merged, each branch passed its whole list in the simulator | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
+| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,557 of 1,557), branches 99.9% (1,219 of 1,220), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | Test-plan cover points | every point hit | 86 of 86 hit | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction; 681 s on 8 cores beside the other CI legs. After the timing changes, on a loaded machine, the drop-mode and trip proofs passed again, and the service and safety checks found no failure through bound 28 of 30 and step 19 of 24 before their 1,800 s limit | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). After the timing changes the 13 rows of rp_admit, rp_qmgr and rp_pfcwd were rerun (10 killed, 3 surviving as equivalent). The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the current RTL; the safety proof took 1,521 s beside the other CI legs | `make formal` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
 | Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops | `make synth` |
 | Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops | `make synth` |
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
@@ -212,9 +212,11 @@ five unit ones. Its tests are chosen so that every cover point of
 
 | Leg | Target | Tests |
 |---|---|---|
-| Simulator | `make test` (CI) | all 109 lines of `dv/tests.txt` |
+| Simulator | `make test` | all 109 lines of `dv/tests.txt`; in CI (`SKIP_RERUNS=1`) the 63 that are not on `verilator:` lines |
 | Verilator with coverage | `make coverage` (CI) | the 46 tests on the `verilator:` lines of `dv/tests.txt`: 31 of build A, 9 of build B and 6 unit tests |
 | Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 109 |
+| Lookup, simulator | `make test`, `make lkp-test` | all 32 lines of `dv/lkp/tests.txt`; in CI the 5 that are not on `verilator:` lines |
+| Lookup, Verilator with coverage | `make coverage`, `make lkp-coverage` (CI) | the 27 tests on the `verilator:` lines of `dv/lkp/tests.txt` |
 
 ## Mutants
 
@@ -385,7 +387,16 @@ the 260 ps aimed at for a unit alone.
 | rp_lkp_out | +937.3 | 12,154 | 3,382 |
 | rp_lkp_csr | +839.4 | 1,665 | 316 |
 
-LKP_CI_RESULTS
+The lookup block's checks of `.ci/run` on a clean clone of the final tree
+gave the figures below.
+
+| Check | Target | Measured | Measured by |
+|---|---|---|---|
+| Tests | every test passes | 32 of 32: 27 under Verilator in the coverage leg and 5 in the simulator; the 23 top-level tests also passed in the simulator in a run before the last two RTL fixes (the trie's read report and a register write cut by reset) | `.ci/run`, `make lkp-test` |
+| Line and branch coverage of `rtl/rp_lkp*` | at least 90% each | lines 100.0% (563 of 563), branches 100.0% (326 of 326), no exclusion | `make coverage` |
+| Test-plan cover points | every point hit | 18 of 18 | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 25 killed, 3 proved equivalent (M044, M048, M052), 2 waived (M035, M036) | `make mutants` |
+| Lint and elaboration | clean | Verilator, slang, Verible and the elaboration check pass on the default build | `make lint`, `make elab` |
 
 ## Lookup Known Issues
 
