@@ -5,9 +5,13 @@
 # ============================================================================
 # Simulator
 # ============================================================================
-# Templates filled in per test by the test and mutant runners
-SIM_RUN       = poppy sim --stop-after-errors 20 -f {filelist} --top {top} --seed {seed}
-SIM_BUILD     = poppy sim --lint-only -f {filelist} --top {top}
+# Templates filled in per test by the test and mutant runners. The runners
+# start one test a core, so each simulation keeps to one thread: the
+# simulator's default threads took about 1.8 times the processor time for
+# the same tests in CI.
+SIM_THREADS   = --threads 1 --build-threads 1
+SIM_RUN       = poppy sim $(SIM_THREADS) --stop-after-errors 20 -f {filelist} --top {top} --seed {seed}
+SIM_BUILD     = poppy sim $(SIM_THREADS) --lint-only -f {filelist} --top {top}
 # Random start state of one module, for a test option random-init=MODULE
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 
