@@ -276,7 +276,7 @@ reported, but do not fail `make test`.
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
-| CI run time | `.ci/run` on a clean clone took 19.8 minutes on 8 cores (202 passed, 0 failed) with 136 CPU-minutes of work. Every leg is bound by the processor, so a 2-core machine is estimated at about 70 minutes, inside the 120-minute limit; it was not measured there. The build A Verilator testbench puts every test into one C++ function, so its largest file is compiled at -O0. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
+| CI run time | The target is at most 180 processor-minutes for the whole `.ci/run`, both blocks included. A clean-clone `.ci/run` with an empty HOME on 8 cores gave 228 passed, 0 failed in 40.3 minutes with 257.2 processor-minutes (user plus system, measured with `time`): simulator tests 126.7, coverage 62.7, mutants 41.7, and formal, lint and elaboration 26.1. The simulator then ran every test on all cores, which took about 1.6 times the processor time of one thread a test, so the tests now keep to one thread (`tools/tools.mk`). On the same clone with one thread a test, the simulator leg took 80.4 processor-minutes (10.4 minutes) and the mutant leg 30.2 (4.2 minutes), so the whole run comes to about 200 processor-minutes, 20 over the target; the whole `.ci/run` was not repeated with that setting. The coverage leg has not been shortened. A 2-core machine would need about 100 minutes, inside the 120-minute limit; it was not measured there. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
 
 # Route and ACL Lookup Block
 
