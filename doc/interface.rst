@@ -172,8 +172,12 @@ Credits, pause and XOFF are carried by the level and pulse signals below.
 
 Bit p * 8 + i of ``pause_rx`` and ``xoff_tx`` belongs to port p and priority
 i. Each port starts with ``CREDITS_PER_PORT`` credits (16), the depth of the
-MAC's cell FIFO. A credit pulse on a port that already holds 16 credits is
-discarded and sets the port's sticky credit-overflow flag. A MAC honours
+MAC's cell FIFO. A cell takes its credit in the cycle in which it is chosen
+for ``m_deq``, at least one cycle before its transfer. A credit returned in
+cycle t can carry a cell presented on ``m_deq`` from cycle t + 3. A credit
+pulse is discarded, and sets the port's sticky credit-overflow flag, only when
+the port held 16 credits at the start of the pulse's cycle, even if a cell
+takes a credit in that cycle. A MAC honours
 ``xoff_tx`` by stopping its link peer. The block stops a queue whose
 ``pause_rx`` bit is high, unless the queue is in drop mode. ``stat_sched_eval``
 is high in every cycle in which the scheduler's first stage evaluates a port.
@@ -211,7 +215,8 @@ and valid never depends on ready.
 
 While ``rst_n`` is low, ``s_enq_ready``, ``m_grant_valid``, ``m_deq_valid``,
 every bit of ``xoff_tx``, ``stat_sched_eval`` and ``s_apb_pready`` are low, and
-no port accepts a transfer. A reset in mid-traffic discards every packet in the
+no port accepts a transfer. ``rst_n`` low for a single cycle is a full reset.
+A reset in mid-traffic discards every packet in the
 block, every pointer granted or queued, all accounting and every counter, and
 returns every register to its reset value. The ingress writer, the egress reader
 and the MACs must drop their own state with it. In the first cycle after
