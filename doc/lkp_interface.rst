@@ -160,7 +160,8 @@ result leaves on ``m_result``. With ``m_result_ready`` held high the credits
 never run out, so ``s_key_ready`` is low only in forced command slots.
 
 While ``rst_n`` is low, ``s_key_ready``, ``m_result_valid`` and
-``s_apb_pready`` are low and no port accepts a transfer. A reset empties the
+``s_apb_pready`` are low and no port accepts a transfer. ``rst_n`` low for a
+single cycle is a full reset. A reset empties the
 pipeline, the result FIFO and the command queue, returns every credit, clears
 the counters, the error capture and the update sequence, and clears both root
 banks, so every root is invalid. The staging buffer, the read data and the
@@ -618,3 +619,7 @@ the rules below.
    Commit and a lookup in adjacent head slots          The lookup ahead uses the old bank, the lookup behind the new.
    Bubble and lookup at one RAM                        Never in one cycle, because each occupies its own slot.
    ==================================================  ==============================================================
+
+A lookup accepted in cycle t is counted by the result counters (ROUTE_MISSES,
+ACL_HITS and ERRORS), and its error is captured, in cycle t + LATENCY, whether
+or not its result then waits in the result FIFO.
