@@ -158,10 +158,13 @@ The stages of a request accepted on s_enq in cycle t are listed below.
    t + 5      Decision offered on m_dec, event pulses to rp_csr
    =========  ==============================================================
 
-A stall on m_dec holds every stage, and a held decision is taken again in each
-stalled cycle. Configuration registers are sampled as a request passes, so a
-request in flight while a register is written can see the old value or the new
-one.
+A stall on m_dec holds every stage, and a stall on m_grant holds m_dec. The
+packet on m_grant and the two decisions behind it (on m_dec and in the commit
+stage) keep the counts they were decided on, though the commit stage still
+checks the copy pool in each cycle. The request in the decision stage is
+decided again in each stalled cycle. Configuration registers are sampled as a
+request passes, so a request in flight while a register is written can see the
+old value or the new one.
 
 Egress and copy releases are registered as they arrive and applied in the
 next cycle. An ingress release takes one cycle more. It is registered in the
@@ -189,21 +192,25 @@ A packet dropped whole (on ingress, by the copy pool, or because no destination
 passed) counts one drop on every requested destination queue. A partly
 admitted packet counts a drop only on the destinations that failed. A
 malformed request counts only as a malformed drop. A lossless drop is a drop of
-a lossless group's packet on ingress or by the copy pool, and a packet whose
-every destination failed its egress check is not a lossless drop. A copy-pool
-drop of a lossless packet counts as a lossless drop and not as a copy-pool
-drop. Marks count once per marked destination that is admitted, so a packet
-dropped whole, by the copy pool included, counts no mark.
+a lossless group's packet on ingress or by the copy pool. A packet of a
+lossless group that fails on ingress is a lossless drop whatever its egress
+checks, and one that passes on ingress but has every destination fail its
+egress check is not a lossless drop. A copy-pool drop of a lossless packet
+counts as a lossless drop and not as a copy-pool drop. Marks count once per
+marked destination that is admitted, so a packet dropped whole, by the copy
+pool included, counts no mark.
 
 4.5 XOFF
 --------
 
-The XOFF of a lossless group is asserted when its ``shared_used`` reaches its
-XOFF level or any headroom is in use. It is deasserted when ``shared_used``
-falls to its XON level and the headroom is empty. The XOFF level must be above
-the XON level. Where both conditions hold, XOFF is asserted. Lossy groups never
-assert XOFF, and a group whose priority leaves the lossless mask deasserts it at
-once.
+The XOFF of a lossless group is asserted when its ``shared_used`` is at or
+above its XOFF level or any headroom is in use. It is deasserted when
+``shared_used`` is at or below its XON level and the headroom is empty. Both
+conditions are taken in every cycle from the current counts, levels, profile
+selection and lossless mask, so a rewritten level or mask takes effect without
+a change of the counts. The XOFF level must be above the XON level. Where both
+conditions hold, XOFF is asserted. Lossy groups never assert XOFF, and a group
+whose priority leaves the lossless mask deasserts it at once.
 
 The placement of section 4.2 applies this rule to the counts that the decision
 sees, with the charges in flight, so a decision never acts on an XOFF that lags
@@ -356,8 +363,10 @@ levels.
    negative deficit is kept until later quanta repay it, so an intermittently
    backlogged queue cannot take more than its share.
 
-With these rules every backlogged DRR queue's bytes stay within one quantum
-plus one 9,216-byte frame of its weighted share. Quanta of 9,216 bytes or more
+With these rules a backlogged group's bytes stay within its group quantum plus
+9,216 bytes of its weighted share of the port's DRR service, and a backlogged
+queue's bytes within its queue quantum plus 9,216 bytes of its weighted share
+of its group's. Quanta of 9,216 bytes or more
 let every replenishment permit a pick. Smaller quanta are legal and can cost
 scheduler cycles.
 
