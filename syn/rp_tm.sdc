@@ -18,7 +18,6 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Ports
 # ============================================================================
 set clock_port [get_ports clk]
-set reset_port [get_ports rst_n]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 
 set_input_delay  -clock clk -max $input_delay_max  $data_inputs
@@ -26,6 +25,6 @@ set_input_delay  -clock clk -min $input_delay_min  $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# The reset net is left unbuffered until placement, so only data pins are
-# timed before it.
-set_false_path -from $reset_port
+# The reset input is timed like the data inputs. It is expected from the
+# integrator's reset synchronizer flop, so it gets the same input budget, and
+# synthesis buffers its fan-out.
