@@ -83,6 +83,7 @@ write_netlist $outdir/$top.v
 report_results > $outdir/results.rpt
 report_checks -path_count 10 > $outdir/timing.rpt
 report_cell_usage -flat > $outdir/cells.rpt
+report_checks -from [get_ports rst_n] -path_count 3 > $outdir/reset.rpt
 
 set handle [open $outdir/results.rpt]
 set results [read $handle]
@@ -90,8 +91,17 @@ close $handle
 regexp -line {^cells (\d+)} $results -> cells
 regexp -line {^registers (\d+)} $results -> registers
 
+# Reset release, timed like any other input
+set handle [open $outdir/reset.rpt]
+set reset_paths [read $handle]
+close $handle
+if {![regexp -line {^Endpoint .*, slack (-?[0-9.]+)} $reset_paths -> reset_slack]} {
+  error "no timed path from rst_n in $outdir/reset.rpt"
+}
+
 set handle [open $outdir/summary.txt w]
 puts $handle [format "%-24s %s" "worst setup slack (ps)" [format %.1f [worst_slack -max]]]
+puts $handle [format "%-24s %s" "worst reset slack (ps)" [format %.1f $reset_slack]]
 puts $handle [format "%-24s %s" "cells" $cells]
 puts $handle [format "%-24s %s" "flops" $registers]
 close $handle
