@@ -469,6 +469,10 @@ the error capture, the update sequence and both root banks. The walk state of
 an empty slot, the staging buffer and RAM contents are not reset. Every root is
 invalid after reset, and a lookup with an invalid root reads no RAM.
 
+The reset release is timed like a data input, with a maximum input delay of
+500 ps and a minimum of 50 ps, so every flop and the ready outputs leave reset
+in the same cycle.
+
 Every register holds unless enabled. A RAM is enabled only for a lookup that
 reads it or a bubble that accesses it. A slot with nothing in it enables
 nothing, so within LATENCY cycles of the last key or command no RAM is enabled.

@@ -573,6 +573,12 @@ RAM read data is registered before any long path. There is no loop that
 searches a RAM, no divide on signals and no one-at-a-time state machine on a
 throughput path.
 
+Every input, ``rst_n`` included, is timed with a maximum delay of 500 ps and a
+minimum of 50 ps from the clock edge, and every output with the same figures.
+The reset release is therefore a timed path into every flop and into the
+ready outputs, so every flop leaves reset in the same cycle. Its fan-out is
+buffered by synthesis and again by the layout's repair after placement.
+
 12 Formal Verification
 ======================
 
