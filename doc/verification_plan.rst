@@ -356,7 +356,33 @@ expected values come from the model or from the documents named.
                                      other than the last five, while new multicast packets write
                                      descriptors. Every count, release and cell is checked, and
                                      cp_descriptor_buffer_full must be hit
+   top_nc_strict              A, B   From the first cycle the network-control queue and DRR queue 0 of port 0
+                                     each hold five or more waiting 2,048-byte unicast packets from ingress
+                                     priorities 0 to 2, and the MAC drains at line rate. Over 60,000 cycles
+                                     no network-control packet may start behind more than two DRR starts
+                                     counted from its last grant (section 3.1), and the port must stay within
+                                     0.5% of line rate
    =========================  =====  ===========================================================================
+
+3.1 Network-Control Bound
+-------------------------
+
+A network-control packet becomes visible to the scheduler a few cycles after
+its last grant. A DRR packet picked before then can still start after that
+grant, but from its pick to its last cell it holds one of the two packet
+contexts of its port (section 5.2 of the Rockport-TM Specification). While
+the network-control queue holds a packet, in flight or not, the port must take
+no new DRR pick. At most two DRR packets can therefore start between the last
+grant of a network-control packet and its own start, and top_nc_strict allows
+exactly two. With the network-control queue kept backlogged, its packets then
+leave back to back.
+
+The reference model checks the same rule at every DRR packet start of every
+test. Such a packet was picked no earlier than the last cell of the port's
+packet two back, less the model's pick slack of 16 cycles. The start is
+reported when, from 16 cycles before that point, the network-control queue of
+its port held an unstarted packet that was not paused, not in drop mode and
+not a copy that admission may have left out.
 
 4 Results
 =========
@@ -402,6 +428,13 @@ runner (``vl_`` runs).
    Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
                                                                                               top_mc_random on seeds 3 to 8
                                                                                               and 4 to 6 (build B)
+   Strict priority of network     Build A: 50 network-control and 46 DRR starts in 60,000     top_nc_strict,
+   control                        cycles, up to 8 DRR starts behind a control packet's last   top_b_nc_strict
+                                  grant and 43 packets over the bound of 2. Build B: 239
+                                  and 234, up to 8, 231 over. Both fail (known issues), and
+                                  the model's check of the rule also fails top_random_1,
+                                  top_mc_random_1 and top_mc_random_2 on DRR picks during
+                                  the walk of a multi-cell network-control packet
    =============================  ==========================================================  ===============================
 
 5 Limits

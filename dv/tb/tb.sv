@@ -1325,6 +1325,7 @@ module tb;
       "single_queue_group": test_single_queue_group();
       "small_quanta":       test_small_quanta();
       "calendar_adjacent":  test_calendar_adjacent();
+      "nc_strict":          test_nc_strict(60000);
       default: begin
         automatic bit found = 0;
         pfc_tests(test_name, found);

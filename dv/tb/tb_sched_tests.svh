@@ -63,6 +63,8 @@ endtask
 // ============================================================================
 int feed_port = -1;
 int feed_depth = 6;
+int feed_prios = 1;
+int feed_count;
 bit feed_on        [QUEUES_PER_PORT];
 int feed_len       [QUEUES_PER_PORT];
 
@@ -76,14 +78,17 @@ function automatic int outstanding(int gq);
   return sum;
 endfunction
 
-// A feed length of 0 mixes 9,000-byte and 1,500-byte frames
+// A feed length of 0 mixes 9,000-byte and 1,500-byte frames. Ingress
+// priorities rotate over 0 to feed_prios - 1.
 always @(posedge clk) begin
   if (rst_n && feed_port >= 0) begin
     for (int q = 0; q < QUEUES_PER_PORT; q++) begin
       if (feed_on[q] && outstanding(feed_port * QUEUES_PER_PORT + q) < feed_depth) begin
         automatic int len = feed_len[q];
+        automatic int prio = feed_count % feed_prios;
         if (len == 0) len = (($urandom % 3) == 0) ? 9000 : 1500;
-        push_raw(len, (feed_port + 1 + q) % NUM_PORTS, 0, 32'd1 << feed_port, q);
+        push_raw(len, (feed_port + 1 + q) % NUM_PORTS, prio, 32'd1 << feed_port, q);
+        feed_count++;
       end
     end
   end
@@ -874,4 +879,95 @@ task automatic test_calendar_adjacent();
   example[0] = 0;
   foreach (example[s]) if (s > 0) example[s] = s - 1;
   calendar_phase("calendar_adjacent 8 slots", example, 100, 2500);
+endtask
+
+// ============================================================================
+// Network control against one DRR queue, both backlogged
+// ============================================================================
+localparam int STRICT_LEN = 2048;
+localparam int STRICT_WAITING = 5;
+localparam int PORT_CONTEXTS = 2;
+
+// Fewest packets waiting in each fed queue while the watch is on
+bit strict_watch;
+int strict_min   [QUEUES_PER_PORT];
+
+always @(posedge clk) begin
+  if (rst_n && strict_watch && feed_port >= 0)
+    foreach (feed_on[q]) begin
+      automatic int held = model.queues[feed_port*QUEUES_PER_PORT+q].size();
+      if (feed_on[q] && held < strict_min[q]) strict_min[q] = held;
+    end
+end
+
+// A DRR packet may start after a network-control packet's last grant only
+// if one of the port's two packet contexts held it before the append was seen.
+task automatic test_nc_strict(longint window);
+  int     port = 0;
+  int     fed            [] = '{0, NC_QUEUE};
+  int     nc_starts = 0;
+  int     drr_starts = 0;
+  int     worst_lag = 0;
+  int     late = 0;
+  int     end_pick;
+  longint start;
+  longint bytes;
+  real    ratio;
+
+  watchdog_limit = cycle + window + 400000;
+  set_mac_line_rates(1);
+  sched_port = port;
+  feed_depth = STRICT_WAITING + 3;
+  feed_prios = 3;
+  start      = cycle;
+  feed_queues(port, fed, STRICT_LEN);
+  wait_fed(port, fed, feed_depth - 1);
+  foreach (strict_min[q]) strict_min[q] = 1 << 30;
+  strict_watch = 1;
+  wait_cycles(window - (cycle - start));
+  strict_watch = 0;
+  bytes        = mac_wire_bytes[port];
+  end_pick     = done_picks();
+
+  // DRR starts between each network-control last grant and start
+  for (int i = 0; i < end_pick; i++) begin
+    int lag = 0;
+    if (sched_queue[i] != NC_QUEUE) begin
+      drr_starts++;
+      continue;
+    end
+    nc_starts++;
+    for (int j = i - 1; j >= 0 && sched_start[j] > sched_append[i]; j--)
+    if (sched_queue[j] != NC_QUEUE) lag++;
+    if (lag > worst_lag) worst_lag = lag;
+    if (lag > PORT_CONTEXTS) begin
+      late++;
+      if (late <= 5)
+        tb_error($sformatf(
+                 "control packet with last grant %0d started at %0d behind %0d DRR starts",
+                 sched_append[i],
+                 sched_start[i],
+                 lag
+                 ));
+    end
+  end
+  ratio = real'(bytes) / (real'(line_rate(port)) / RATE_ONE * real'(cycle - start));
+  $display("nc_strict: port %0d over %0d cycles: %0d network-control and %0d DRR packets started",
+           port, cycle - start, nc_starts, drr_starts);
+  $display(
+      "nc_strict: at most %0d DRR starts behind a network-control packet (limit %0d), %0d over",
+      worst_lag, PORT_CONTEXTS, late);
+  $display("nc_strict: port at %.4f of line rate, fewest waiting %0d (DRR) and %0d (control)",
+           ratio, strict_min[0], strict_min[NC_QUEUE]);
+  if (late != 0)
+    tb_error(
+        $sformatf(
+        "%0d network-control packets waited behind more than %0d DRR starts", late, PORT_CONTEXTS));
+  if (nc_starts == 0) tb_error("no network-control packet left");
+  if (ratio < 0.995) tb_error($sformatf("port %0d at %.4f of line rate", port, ratio));
+  if (strict_min[0] < STRICT_WAITING || strict_min[NC_QUEUE] < STRICT_WAITING)
+    tb_error($sformatf("a fed queue fell below %0d waiting packets", STRICT_WAITING));
+
+  feed_stop();
+  wait_drained(400000);
 endtask

@@ -1489,6 +1489,21 @@ package rp_tm_model_pkg;
       return surely_backlogged(gq, t_lo) && !possibly_paused(gq, t_lo, t_hi);
     endfunction
 
+    // The network-control queue held a packet, appended well before t_lo,
+    // all through [t_lo, t_hi] and was not paused. Strict priority holds the
+    // port's DRR picks while it is in flight too, so its previous packet is
+    // not asked about.
+    function bit surely_holds_control(int port, longint t_lo, longint t_hi);
+      int gq = port * qpp + nc_queue;
+      rp_packet head;
+      if (t_lo < 0 || queues[gq].size() == 0) return 0;
+      head = queues[gq][0];
+      if (head.cells_out != 0 || head.maybe) return 0;
+      if (dropmode[gq] || head.flush_cand) return 0;
+      if (head.t_last_grant > t_lo - PICK_SLACK) return 0;
+      return !possibly_paused(gq, t_lo, t_hi);
+    endfunction
+
     // Until the register map gives the reset quanta, a quantum is only known
     // to lie between one maximum frame and the largest register value.
     function int quantum_lo(bit known, int value);
@@ -1566,8 +1581,14 @@ package rp_tm_model_pkg;
       end
 
       // Strict priority of network control
-      if (q != nc_queue && port_hist[port].size() >= 3 && surely_eligible(base + nc_queue, lo, hi))
-        error($sformatf("port %0d picked queue %0d while network control was backlogged", port, q));
+      if (q != nc_queue && port_hist[port].size() >= 3 && surely_holds_control(port, lo, hi))
+        error($sformatf(
+              "port %0d picked queue %0d while network control held %s, appended %0d",
+              port,
+              q,
+              queues[base+nc_queue][0].show(),
+              queues[base+nc_queue][0].t_last_grant
+              ));
 
       if (q == nc_queue) begin
         drr_last_pkt[pkt.gq] = pkt;
