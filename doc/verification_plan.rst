@@ -362,6 +362,12 @@ expected values come from the model or from the documents named.
                                      no network-control packet may start behind more than two DRR starts
                                      counted from its last grant (section 3.1), and the port must stay within
                                      0.5% of line rate
+   top_calendar_adjacent5     A, B   Build A: CAL_LEN 24 with port 0 in slots 0 to 4, ports 1 to 15 once and
+                                     ports 16 and 17 twice, spread. Every calendar port holds 400 or more
+                                     waiting single-cell packets, in proportion to its slots, and each MAC
+                                     returns a credit in the cycle after its cell. Over 4,000 cycles port 0
+                                     must take 5/24 = 0.2083 of the packet starts and every other port k/24,
+                                     each within 0.01. Build B uses the calendar of section 3.2
    =========================  =====  ===========================================================================
 
 3.1 Network-Control Bound
@@ -383,6 +389,22 @@ packet two back, less the model's pick slack of 16 cycles. The start is
 reported when, from 16 cycles before that point, the network-control queue of
 its port held an unstarted packet that was not paused, not in drop mode and
 not a copy that admission may have left out.
+
+3.2 Calendar of Build B
+-----------------------
+
+A port with k of the L slots gets k / L of the evaluations only up to one
+evaluation in 4 cycles. The four shares of build B add up to 1, so every port
+within that limit has exactly 1/4 and all four ports are in the calendar. With
+five adjacent slots for port 0, the shortest such calendar has 20 slots, five
+for each port. top_b_calendar_adjacent5 places port 0 in slots 0 to 4 and
+ports 1, 2 and 3 in turn in slots 5 to 19, fills 1,200 single-cell packets per
+port and measures 3,000 cycles. Every port is then at the limit, and the
+window after each evaluation spaces a port's evaluations 4 cycles apart
+whatever happens to its claims, so a lost claim changes no share there. The
+test checks that each port takes 0.25 of the packet starts within 0.01 and
+that no port runs empty. The claims of five adjacent slots are checked in build
+A only.
 
 4 Results
 =========
@@ -435,6 +457,9 @@ runner (``vl_`` runs).
                                   the model's check of the rule also fails top_random_1,
                                   top_mc_random_1 and top_mc_random_2 on DRR picks during
                                   the walk of a multi-cell network-control packet
+   Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
+                                  0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
+                                  (2/24). Fails (known issue). Build B: every port 0.2500
    =============================  ==========================================================  ===============================
 
 5 Limits

@@ -1326,6 +1326,7 @@ module tb;
       "small_quanta":       test_small_quanta();
       "calendar_adjacent":  test_calendar_adjacent();
       "nc_strict":          test_nc_strict(60000);
+      "calendar_adjacent5": test_calendar_adjacent5();
       default: begin
         automatic bit found = 0;
         pfc_tests(test_name, found);

@@ -971,3 +971,23 @@ task automatic test_nc_strict(longint window);
   feed_stop();
   wait_drained(400000);
 endtask
+
+// ============================================================================
+// Five adjacent calendar slots of one port
+// ============================================================================
+// Build A: port 0 in slots 0 to 4 of 24, the other ports once each and the
+// 25 GbE ports twice, spread. Build B: only 20 slots with 5 for every port
+// keep every port within one evaluation in 4 cycles.
+task automatic test_calendar_adjacent5();
+  int slots[];
+
+  watchdog_limit = cycle + 600000;
+  if (BUILD == `RP_BUILD_B) begin
+    slots = new[20];
+    foreach (slots[s]) slots[s] = (s < 5) ? 0 : 1 + (s - 5) % 3;
+    calendar_phase("calendar_adjacent5 20 slots", slots, 60, 3000);
+  end else begin
+    slots = '{0, 0, 0, 0, 0, 1, 2, 3, 4, 16, 5, 6, 7, 8, 17, 9, 10, 11, 12, 16, 13, 14, 15, 17};
+    calendar_phase("calendar_adjacent5 24 slots", slots, 100, 4000);
+  end
+endtask
