@@ -368,6 +368,11 @@ expected values come from the model or from the documents named.
                                      returns a credit in the cycle after its cell. Over 4,000 cycles port 0
                                      must take 5/24 = 0.2083 of the packet starts and every other port k/24,
                                      each within 0.01. Build B uses the calendar of section 3.2
+   top_full_rate_jumbo        A, B   9,216-byte unicast requests on every port in every cycle in which the
+                                     source has room, each to its own port, and each MAC returns a credit in
+                                     the cycle after its cell. Once the cells held grow by at most 10 in
+                                     1,000 cycles, which must happen within 60,000 cycles, cells granted and
+                                     cells dequeued per cycle over 20,000 cycles must each be at least 0.99
    =========================  =====  ===========================================================================
 
 3.1 Network-Control Bound
@@ -460,6 +465,11 @@ runner (``vl_`` runs).
    Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
                                   0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
                                   (2/24). Fails (known issue). Build B: every port 0.2500
+   Jumbo frames at full rate      Build A: 0.9989 cells granted and 0.9989 dequeued per       top_full_rate_jumbo,
+                                  cycle, 101 cells held from 6,000 cycles on. Build B: the    top_b_full_rate_jumbo
+                                  cells held still grew by 46 in 1,000 cycles at 60,000
+                                  cycles, then 0.9940 granted and 0.9468 dequeued per
+                                  cycle. Build B fails (known issue)
    =============================  ==========================================================  ===============================
 
 5 Limits

@@ -609,6 +609,54 @@ module tb;
     wait_drained(200000);
   endtask
 
+  // 9,216-byte unicast on every port with unlimited MACs. The window opens
+  // once the cells held grow by no more than 1% of the cycles of a step.
+  localparam longint SETTLE_STEP = 1000;
+  localparam longint SETTLE_GROWTH = 10;
+  localparam longint SETTLE_MAX = 60000;
+
+  task automatic test_full_rate_jumbo(longint window);
+    longint start, c0, g0, d0, held0, step0, span, growth;
+    real grant_rate, deq_rate;
+    watchdog_limit = cycle + SETTLE_MAX + window + 400000;
+    set_mac_unlimited();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gen_on[p]   = 1;
+      gen_rate[p] = -1;
+      gen_len[p]  = 9216;
+    end
+    start = cycle;
+    wait_cycles(5000);
+
+    // Steady buffer
+    do begin
+      step0 = model.in_use;
+      wait_cycles(SETTLE_STEP);
+      growth = model.in_use - step0;
+    end while (growth > SETTLE_GROWTH && cycle - start < SETTLE_MAX);
+    $display("full_rate_jumbo: %0d cells held after %0d cycles, %0d more than %0d cycles before",
+             model.in_use, cycle - start, growth, SETTLE_STEP);
+    if (growth > SETTLE_GROWTH)
+      tb_error($sformatf("cells held still grow by %0d per %0d cycles", growth, SETTLE_STEP));
+
+    c0    = cycle;
+    g0    = n_grant_hs - drop_beats;
+    d0    = n_deq_hs;
+    held0 = model.in_use;
+    wait_cycles(window);
+    span       = cycle - c0;
+    grant_rate = real'(n_grant_hs - drop_beats - g0) / span;
+    deq_rate   = real'(n_deq_hs - d0) / span;
+    $display("full_rate_jumbo: per cycle %.4f cells granted, %.4f dequeued over %0d cycles",
+             grant_rate, deq_rate, span);
+    $display("full_rate_jumbo: cells held %0d to %0d, %0d drop beats since the start", held0,
+             model.in_use, drop_beats);
+    if (grant_rate < 0.99) tb_error($sformatf("grant rate %.4f below one per cycle", grant_rate));
+    if (deq_rate < 0.99) tb_error($sformatf("m_deq rate %.4f below one per cycle", deq_rate));
+    stop_generators();
+    wait_drained(400000);
+  endtask
+
   // 64-byte unicast at line rate on every port
   task automatic test_line_rate(longint window);
     longint c0;
@@ -1327,6 +1375,7 @@ module tb;
       "calendar_adjacent":  test_calendar_adjacent();
       "nc_strict":          test_nc_strict(60000);
       "calendar_adjacent5": test_calendar_adjacent5();
+      "full_rate_jumbo":    test_full_rate_jumbo(20000);
       default: begin
         automatic bit found = 0;
         pfc_tests(test_name, found);
