@@ -458,18 +458,21 @@ runner (``vl_`` runs).
    Strict priority of network     Build A: 50 network-control and 46 DRR starts in 60,000     top_nc_strict,
    control                        cycles, up to 8 DRR starts behind a control packet's last   top_b_nc_strict
                                   grant and 43 packets over the bound of 2. Build B: 239
-                                  and 234, up to 8, 231 over. Both fail (known issues), and
+                                  and 234, up to 8 (9 under Verilator), 231 over. Both fail
+                                  (known issues), and
                                   the model's check of the rule also fails top_random_1,
                                   top_mc_random_1 and top_mc_random_2 on DRR picks during
                                   the walk of a multi-cell network-control packet
    Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
                                   0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
-                                  (2/24). Fails (known issue). Build B: every port 0.2500
+                                  (2/24). Fails (known issue). Build B: every port 0.2500,
+                                  also under Verilator
    Jumbo frames at full rate      Build A: 0.9989 cells granted and 0.9989 dequeued per       top_full_rate_jumbo,
                                   cycle, 101 cells held from 6,000 cycles on. Build B: the    top_b_full_rate_jumbo
                                   cells held still grew by 46 in 1,000 cycles at 60,000
                                   cycles, then 0.9940 granted and 0.9468 dequeued per
-                                  cycle. Build B fails (known issue)
+                                  cycle, the same under Verilator. Build B fails (known
+                                  issue)
    =============================  ==========================================================  ===============================
 
 5 Limits
