@@ -461,8 +461,9 @@ runner (``vl_`` runs).
                                   and 234, up to 8 (9 under Verilator), 231 over. Both fail
                                   (known issues), and
                                   the model's check of the rule also fails top_random_1,
-                                  top_mc_random_1 and top_mc_random_2 on DRR picks during
-                                  the walk of a multi-cell network-control packet
+                                  top_random_init, top_mc_random_1 and top_mc_random_2 on
+                                  DRR picks while a network-control packet waited (during
+                                  the walk of a multi-cell one where traced)
    Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
                                   0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
                                   (2/24). Fails (known issue). Build B: every port 0.2500,
