@@ -290,12 +290,12 @@ read is never mistaken for an answered one.
 
 The port level is a calendar of 64 slots, each naming a port, with a
 programmable length. A port is eligible when it has a free packet context, at
-least one credit and at least one eligible queue. From the current slot the
-scheduler takes the next slot whose port is eligible, so ports with nothing
-eligible are skipped and never evaluated. When no port is eligible, the
-scheduler evaluates nothing and ``stat_sched_eval`` stays low. The search reads
-a per-port eligibility summary registered from the status of the previous
-cycle.
+least one credit and at least one eligible queue that section 6.3 lets it
+pick. From the current slot the scheduler takes the next slot whose port is
+eligible, so ports with nothing eligible are skipped and never evaluated. When
+no port is eligible, the scheduler evaluates nothing and ``stat_sched_eval``
+stays low. The search reads a per-port eligibility summary registered from the
+status of the previous cycle.
 
 A port that is evaluated in cycle t cannot be evaluated again before cycle
 t + 4, because its step and pick are still in the pipeline. A slot of that port
@@ -336,7 +336,9 @@ port and priority is asserted and it is not in drop mode.
 -----------------------
 
 Within a port the network-control queue has strict priority. It is outside the
-DRR and is charged to no deficit. The other queues are served by DRR among the
+DRR and is charged to no deficit. While it is in flight and neither paused nor
+in drop mode, its port takes no DRR pick and is not eligible, so network-control
+packets leave back to back. The other queues are served by DRR among the
 class groups, then by DRR among the queues of the chosen group, with byte
 deficits and programmable quanta at both levels. The rules below hold at both
 levels.

@@ -53,7 +53,12 @@ module rp_sched #(
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
       wire [QUEUES_PER_PORT-1:0] elig = q_elig[p*QUEUES_PER_PORT+:QUEUES_PER_PORT];
-      assign port_work[p] = elig[NC_QUEUE] | (|elig[NC_QUEUE-1:0] & ~port_stuck[p]);
+
+      // A network-control queue in flight holds its port until the head
+      // advance. Its DRR queues would otherwise take the free context and
+      // break strict priority.
+      wire nc_wait = q_stoppable[p*QUEUES_PER_PORT+NC_QUEUE];
+      assign port_work[p] = elig[NC_QUEUE] | (|elig[NC_QUEUE-1:0] & ~port_stuck[p] & ~nc_wait);
     end
   endgenerate
 

@@ -146,6 +146,10 @@ module rp_sched_step #(
   // A fill and a pick share one step. The pick is dropped in the next stage if
   // the quantum does not bring the deficit above zero, to keep one pick per
   // cycle through every round boundary.
+  // A network-control queue in flight and not paused or in drop mode blocks
+  // the DRR step, so its next packet follows at the head advance.
+  wire              nc_wait = q_flight[NC_QUEUE];
+
   always @* begin
     step_nc     = q_elig[NC_QUEUE];
     step_pick   = 1'b0;
@@ -157,7 +161,7 @@ module rp_sched_step #(
     step_group  = g_sel;
     step_slot   = sel_ptr;
 
-    if (!step_nc && g_found) begin
+    if (!step_nc && !nc_wait && g_found) begin
       step_g_move = !g_stay;
       step_wrap   = !g_stay & g_next_wrap;
       step_g_fill = !g_stay & !g_pos_padded[g_next];

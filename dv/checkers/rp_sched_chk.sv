@@ -57,9 +57,12 @@ module rp_sched_chk #(
   // Decoded status
   // ==========================================================================
   logic [NUM_QUEUES-1:0] q_elig;
+  logic [NUM_QUEUES-1:0] q_wait;
   logic [ NUM_PORTS-1:0] port_any;
   logic [NUM_QUEUES-1:0] q_elig_prev;
   logic [NUM_QUEUES-1:0] q_elig_prev2;
+  logic [NUM_QUEUES-1:0] q_wait_prev;
+  logic [NUM_QUEUES-1:0] q_wait_prev2;
   logic [    PORT_W-1:0] pick_port;
   logic [     QID_W-1:0] pick_local;
   logic                  pick_prev;
@@ -67,11 +70,15 @@ module rp_sched_chk #(
   logic [    PORT_W-1:0] pick_port_prev;
 
   assign q_elig = q_head_valid & ~q_inflight & ~q_paused & ~q_dropmode;
+  assign q_wait = q_inflight & ~q_paused & ~q_dropmode;
 
+  // A waiting network-control queue leaves only itself to serve.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_any[p] = port_ctx_one[p] & port_credit[p] &
-                    (|q_elig[p*QUEUES_PER_PORT+:QUEUES_PER_PORT]);
+                    (q_elig[p*QUEUES_PER_PORT+NC_QUEUE] |
+                     (|q_elig[p*QUEUES_PER_PORT+:NC_QUEUE] &
+                      ~q_wait[p*QUEUES_PER_PORT+NC_QUEUE]));
     end
   end
 
@@ -81,6 +88,8 @@ module rp_sched_chk #(
   always_ff @(posedge clk) begin
     q_elig_prev     <= q_elig;
     q_elig_prev2    <= q_elig_prev;
+    q_wait_prev     <= q_wait;
+    q_wait_prev2    <= q_wait_prev;
     pick_prev       <= rst_n & pick_valid;
     pick_queue_prev <= pick_queue;
     pick_port_prev  <= pick_port;
@@ -128,6 +137,12 @@ module rp_sched_chk #(
     pick_valid && pick_local != QID_W'(NC_QUEUE) |->
       !q_elig_prev2[pick_port*QUEUES_PER_PORT+NC_QUEUE])
   else $error("rp_sched: DRR pick on port %0d while network control was eligible", pick_port);
+
+  a_nc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && pick_local != QID_W'(NC_QUEUE) |->
+      !q_wait_prev2[pick_port*QUEUES_PER_PORT+NC_QUEUE])
+  else $error("rp_sched: DRR pick on port %0d while network control was in flight", pick_port);
 
   // ==========================================================================
   // Evaluation
