@@ -302,9 +302,10 @@ t + 4, because its step and pick are still in the pipeline. A slot of that port
 which the calendar passes in this window is not lost. The port keeps it as a
 claim and is evaluated ahead of the calendar in the first cycle after the
 window in which it is eligible. An evaluation on a claim leaves the calendar
-position where it is. A port holds at most 3 claims, and its claims lapse when
-it is found not eligible after its window. Where several ports hold claims, the
-lowest port number goes first.
+position where it is. A port holds at most 16 claims, one for each slot that a
+port within the limit of one evaluation every 4 cycles can own. Its claims
+lapse when it is found not eligible after its window. Where several ports hold
+claims, the lowest port number goes first.
 
 Each slot therefore gives its port one evaluation per calendar round, whether
 the slots of a port are adjacent or spread, and the calendar needs no spacing

@@ -23,8 +23,12 @@ module rp_sched_cal #(
   localparam SLOT_W = `RP_CAL_W;
   localparam GROUP = 8;
   localparam GROUPS = SLOTS / GROUP;
-  localparam CLAIM_W = 2;
-  localparam [CLAIM_W-1:0] CLAIM_MAX = {CLAIM_W{1'b1}};
+  // A port within its limit of one evaluation every 4 cycles owns at most a
+  // quarter of the slots, and one search can pass all of them while the port
+  // is in its window.
+  localparam CLAIM_LIMIT = SLOTS / 4;
+  localparam CLAIM_W = $clog2(CLAIM_LIMIT + 1);
+  localparam [CLAIM_W-1:0] CLAIM_MAX = CLAIM_LIMIT[CLAIM_W-1:0];
 
   // ==========================================================================
   // Calendar copies
@@ -252,13 +256,13 @@ module rp_sched_cal #(
     end
   end
 
-  wire [            SLOTS-1:0] slot_grant = wrap ? cand_grant : upper_grant;
-  wire [            SLOTS-1:0] after_next = wrap ? cand_after_next : upper_after_next;
-  wire [           PORT_W-1:0] cal_port = wrap ? cand_cal_port : upper_cal_port;
+  wire [    SLOTS-1:0] slot_grant = wrap ? cand_grant : upper_grant;
+  wire [    SLOTS-1:0] after_next = wrap ? cand_after_next : upper_after_next;
+  wire [   PORT_W-1:0] cal_port = wrap ? cand_cal_port : upper_cal_port;
 
   // Whether the search finds a slot follows from the ports alone.
-  wire                         cal_found = |(port_cand & has_slot_reg);
-  wire [        NUM_PORTS-1:0] cal_onehot = wrap ? cand_onehot : upper_onehot;
+  wire                 cal_found = |(port_cand & has_slot_reg);
+  wire [NUM_PORTS-1:0] cal_onehot = wrap ? cand_onehot : upper_onehot;
 
   // ==========================================================================
   // Claims
@@ -266,15 +270,9 @@ module rp_sched_cal #(
   // A slot passed while its port is in its window becomes a claim. A port
   // with a claim goes ahead of the calendar once its window ends, lowest port
   // first, and the pointer then stays put.
-  wire [NUM_PORTS*CLAIM_W-1:0] claim;
-  wire [        NUM_PORTS-1:0] claim_held;
+  wire [NUM_PORTS-1:0] claim_held;
 
   genvar p;
-  generate
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_held
-      assign claim_held[p] = |claim[p*CLAIM_W+:CLAIM_W];
-    end
-  endgenerate
 
   wire    [NUM_PORTS-1:0] claim_cand = port_cand & claim_held;
   wire                    claim_any = |claim_cand;
@@ -330,7 +328,7 @@ module rp_sched_cal #(
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_claim
       wire    [        SLOTS-1:0] hits = passed_reg & own_reg[p*SLOTS+:SLOTS];
 
-      // Saturating count of the passed slots, in a tree
+      // Count of the passed slots, saturating in a tree
       reg     [CLAIM_W*SLOTS-1:0] tally;
       integer                     n;
       integer                     width;
@@ -347,21 +345,30 @@ module rp_sched_cal #(
         end
       end
 
-      reg [CLAIM_W-1:0] claim_reg;
+      reg  [CLAIM_W-1:0] claim_reg;
+      reg                held_reg;
 
-      wire adding = pass_valid_reg & blocked_reg[p];
+      // Both sums are formed from flops, so the search's take only selects.
+      wire               adding = pass_valid_reg & blocked_reg[p];
       wire [CLAIM_W-1:0] added = adding ? tally[CLAIM_W-1:0] : {CLAIM_W{1'b0}};
-      wire [CLAIM_W:0] total = {1'b0, claim_reg} + {1'b0, added} - {{CLAIM_W{1'b0}}, claim_take[p]};
-      wire lapse = ~elig_reg[p] & ~port_busy[p];
-      wire [CLAIM_W-1:0] claim_next = lapse ? {CLAIM_W{1'b0}} : saturate(total);
-      wire claim_en = claim_next != claim_reg;
+      wire [  CLAIM_W:0] total = {1'b0, claim_reg} + {1'b0, added};
+      wire [CLAIM_W-1:0] kept = saturate(total);
+      wire [CLAIM_W-1:0] spent = saturate(total - 1'b1);
+      wire               lapse = ~elig_reg[p] & ~port_busy[p];
+      wire [CLAIM_W-1:0] claim_next = lapse ? {CLAIM_W{1'b0}} : claim_take[p] ? spent : kept;
+      wire               held_next = ~lapse & (claim_take[p] ? |spent : |kept);
+      wire               claim_en = claim_next != claim_reg;
 
       always @(posedge clk) begin
-        if (!rst_n) claim_reg <= {CLAIM_W{1'b0}};
-        else if (claim_en) claim_reg <= claim_next;
+        if (!rst_n) begin
+          claim_reg <= {CLAIM_W{1'b0}};
+          held_reg  <= 1'b0;
+        end else if (claim_en) begin
+          claim_reg <= claim_next;
+          held_reg  <= held_next;
+        end
       end
-
-      assign claim[p*CLAIM_W+:CLAIM_W] = claim_reg;
+      assign claim_held[p] = held_reg;
     end
   endgenerate
 
@@ -381,7 +388,7 @@ module rp_sched_cal #(
   function automatic [CLAIM_W-1:0] saturate;
     input [CLAIM_W:0] value;
     begin
-      saturate = value[CLAIM_W] ? CLAIM_MAX : value[CLAIM_W-1:0];
+      saturate = (value > {1'b0, CLAIM_MAX}) ? CLAIM_MAX : value[CLAIM_W-1:0];
     end
   endfunction
 
