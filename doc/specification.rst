@@ -706,14 +706,26 @@ cycles after reset and the wait counts from the cycle after it, so the service
 proof runs to depth 30, where a wait of up to 20 cycles is visible.
 
 In general B is 12 + (G - 1) + (N - 1), where G is the largest distance
-between two slots of one port and N the number of ports. This gives 49
-cycles for build A (G = 21) and 18 for build B. The concurrent form uses these
-values. It counts a queue's wait only while the queue is unpaused, its port
-holds a credit, ``m_deq_ready`` is high, the block holds no multicast or
-multi-cell packet and, for a DRR queue, no other queue of its port has a
-packet waiting. A multicast or multi-cell packet that is flushed, or a copy
-that admission leaves out, never leaves on ``m_deq``, so after one the
-concurrent form stops counting until the next reset.
+between two slots of one port, over the ports that hold a slot, and N the
+number of ports. The reset calendars give 49 cycles for build A (G = 21) and
+18 for build B. The bound does not apply to a DRR queue whose port has a
+queue or group quantum below 9,216 bytes, since one pick can then wait for
+several replenishments (section 6.3). Nor does it apply to a port that no
+slot names, which is never evaluated (section 6.1).
+
+The concurrent form takes G from the calendar in force. It reads CAL_SLOT and
+CAL_LEN at each ``cfg_cal_load`` strobe, and counts no wait in the cycle of
+the strobe and the two cycles after it, because the search takes up the new
+calendar in that time. It counts a queue's wait only while the queue is
+unpaused, its port holds a slot and a credit, ``m_deq_ready`` is high, the
+block holds no multicast or multi-cell packet and, for a DRR queue, no other
+queue of its port has a packet waiting. A DRR queue is also left out from an
+APPLY of its port whose shadow values hold a queue or group quantum below
+9,216 bytes until the next reset, since the new quanta come into force at a
+round boundary that the ports do not show. A multicast or multi-cell packet
+that is flushed, or a copy that admission leaves out, never leaves on
+``m_deq``, so after one the concurrent form stops counting until the next
+reset.
 
 12.6 Results
 ------------

@@ -346,6 +346,14 @@ expected values come from the model or from the documents named.
                                      queue's visit, so that a pick lands in the write cycle of a visit that
                                      read the queue as watched. Each storm comes within the window counted
                                      from the last pick, and cp_pick_in_visit_write must be hit
+   top_calendar_slotless      A, B   Both build A slots of port 3 (the one slot in build B) are rewritten to
+                                     name port 4 (port 0), under single-cell traffic at 1/20 of line rate to
+                                     queue 0 of every port. Port 3 must send no cell in 20,000 cycles and its
+                                     packets must wait, then the calendar is restored and every packet leaves
+                                     as the model says
+   top_small_quanta_wait      A, B   Queue 0 of port 0 and its group get quanta of 256 bytes, then a
+                                     4,096-byte packet and a 64-byte packet go to that queue alone. Both
+                                     leave in order, and the wait of the single cell is printed
    unit_csr_small             Unit   Every counter of one queue counts in every cycle with no other queue
                                      pending, then the same after its words are loaded 40 below 0xFFFFFFFF.
                                      Each read matches the testbench's saturating counts

@@ -7,44 +7,50 @@
 module rp_tm_prop_chk #(
     parameter NUM_PORTS       = 18,
     parameter QUEUES_PER_PORT = 8,
-    parameter NUM_CELLS       = 16384,
-    parameter BUILD           = `RP_BUILD_A
+    parameter CLASS_GROUPS    = 4,
+    parameter NUM_CELLS       = 16384
 ) (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  s_enq_valid,
-    input wire                                  s_enq_ready,
-    input wire [                 `RP_LEN_W-1:0] s_enq_length,
-    input wire [         $clog2(NUM_PORTS)-1:0] s_enq_port,
-    input wire [    (1<<$clog2(NUM_PORTS))-1:0] s_enq_dest,
-    input wire [            `RP_QUEUE_IN_W-1:0] s_enq_queue,
-    input wire                                  m_grant_valid,
-    input wire                                  m_grant_ready,
-    input wire [         $clog2(NUM_CELLS)-1:0] m_grant_cell,
-    input wire                                  m_grant_first,
-    input wire                                  m_grant_last,
-    input wire                                  m_grant_drop,
-    input wire                                  m_deq_valid,
-    input wire                                  m_deq_ready,
-    input wire [         $clog2(NUM_CELLS)-1:0] m_deq_cell,
-    input wire [         $clog2(NUM_PORTS)-1:0] m_deq_port,
-    input wire [   $clog2(QUEUES_PER_PORT)-1:0] m_deq_queue,
-    input wire                                  m_deq_first,
-    input wire                                  m_deq_last,
-    input wire [                 NUM_PORTS-1:0] credit_return,
-    input wire [    NUM_PORTS*`RP_NUM_PRIO-1:0] pause_rx,
-    input wire [ NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
-    input wire [QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map
+    input wire                                               clk,
+    input wire                                               rst_n,
+    input wire                                               s_enq_valid,
+    input wire                                               s_enq_ready,
+    input wire [                              `RP_LEN_W-1:0] s_enq_length,
+    input wire [                      $clog2(NUM_PORTS)-1:0] s_enq_port,
+    input wire [                 (1<<$clog2(NUM_PORTS))-1:0] s_enq_dest,
+    input wire [                         `RP_QUEUE_IN_W-1:0] s_enq_queue,
+    input wire                                               m_grant_valid,
+    input wire                                               m_grant_ready,
+    input wire [                      $clog2(NUM_CELLS)-1:0] m_grant_cell,
+    input wire                                               m_grant_first,
+    input wire                                               m_grant_last,
+    input wire                                               m_grant_drop,
+    input wire                                               m_deq_valid,
+    input wire                                               m_deq_ready,
+    input wire [                      $clog2(NUM_CELLS)-1:0] m_deq_cell,
+    input wire [                      $clog2(NUM_PORTS)-1:0] m_deq_port,
+    input wire [                $clog2(QUEUES_PER_PORT)-1:0] m_deq_queue,
+    input wire                                               m_deq_first,
+    input wire                                               m_deq_last,
+    input wire [                              NUM_PORTS-1:0] credit_return,
+    input wire [                 NUM_PORTS*`RP_NUM_PRIO-1:0] pause_rx,
+    input wire [              NUM_PORTS*QUEUES_PER_PORT-1:0] q_dropmode,
+    input wire [             QUEUES_PER_PORT*`RP_PRIO_W-1:0] cfg_prio_map,
+    input wire [        `RP_CAL_SLOTS*$clog2(NUM_PORTS)-1:0] cfg_cal_port,
+    input wire [                                `RP_CAL_W:0] cfg_cal_len,
+    input wire                                               cfg_cal_load,
+    input wire [NUM_PORTS*QUEUES_PER_PORT*`RP_QUANTUM_W-1:0] cfg_q_quantum,
+    input wire [   NUM_PORTS*CLASS_GROUPS*`RP_QUANTUM_W-1:0] cfg_g_quantum,
+    input wire [                              NUM_PORTS-1:0] cfg_apply
 );
 
   // verilog_format: off
   localparam NUM_QUEUES    = NUM_PORTS * QUEUES_PER_PORT;
   localparam NC_QUEUE      = QUEUES_PER_PORT - 1;
+  localparam PORT_W        = $clog2(NUM_PORTS);
+  localparam QNT_W         = `RP_QUANTUM_W;
   localparam REQ_DEPTH     = 64;
   localparam IDLE_PATH     = 9;
-  localparam SLOT_GAP      = (BUILD == `RP_BUILD_A) ? 21 : 4;
   localparam COPY_READ     = 3;
-  localparam SERVICE_BOUND = IDLE_PATH + COPY_READ + (SLOT_GAP - 1) + (NUM_PORTS - 1);
   // verilog_format: on
 
   // ==========================================================================
@@ -219,6 +225,75 @@ module rp_tm_prop_chk #(
     );
 
   // ==========================================================================
+  // Calendar and quanta in force
+  // ==========================================================================
+  // The calendar is taken at its load strobe, and the search uses it from the
+  // second cycle after. Waits are held at zero from the strobe until then,
+  // because a wait that spans two calendars has neither bound.
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] slotted;
+    logic [7:0]           gap;
+  } calendar_t;
+
+  calendar_t calendar;
+  reg [1:0] calendar_settle;
+  reg [NUM_PORTS-1:0] quanta_small;
+  wire       [15:0] service_bound = 16'(IDLE_PATH + COPY_READ + (NUM_PORTS - 1)) +
+                                    16'(calendar.gap) - 16'd1;
+
+  // Largest distance between two slots of one port, over the slotted ports
+  function automatic calendar_t calendar_shape(input logic [`RP_CAL_SLOTS*PORT_W-1:0] ports,
+                                               input logic [`RP_CAL_W:0] length);
+    int first_slot[NUM_PORTS];
+    int last_slot [NUM_PORTS];
+    calendar_shape = '0;
+    for (int slot = 0; slot < `RP_CAL_SLOTS; slot++) begin
+      int port = int'(ports[slot*PORT_W+:PORT_W]);
+      if (slot < int'(length) && port < NUM_PORTS) begin
+        if (!calendar_shape.slotted[port]) first_slot[port] = slot;
+        else if (slot - last_slot[port] > int'(calendar_shape.gap))
+          calendar_shape.gap = 8'(slot - last_slot[port]);
+        calendar_shape.slotted[port] = 1'b1;
+        last_slot[port] = slot;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++)
+    if (calendar_shape.slotted[port] &&
+        first_slot[port] + int'(length) - last_slot[port] > int'(calendar_shape.gap))
+      calendar_shape.gap = 8'(first_slot[port] + int'(length) - last_slot[port]);
+  endfunction
+
+  // A port with a quantum below one frame can need several replenishments
+  // for one pick, which the bound has no term for. Its DRR queues are left
+  // out from the APPLY that could bring such a quantum into force until the
+  // next reset, whose quanta are all 9,216 bytes.
+  function automatic logic port_quanta_small(input int port);
+    port_quanta_small = 1'b0;
+    for (int index = 0; index < NC_QUEUE; index++)
+    if (int'(cfg_q_quantum[(port*QUEUES_PER_PORT+index)*QNT_W+:QNT_W]) < `RP_MAX_LEN)
+      port_quanta_small = 1'b1;
+    for (int group = 0; group < CLASS_GROUPS; group++)
+    if (int'(cfg_g_quantum[(port*CLASS_GROUPS+group)*QNT_W+:QNT_W]) < `RP_MAX_LEN)
+      port_quanta_small = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      calendar_settle <= 2'd3;
+      quanta_small    <= '0;
+    end else begin
+      if (cfg_cal_load) begin
+        calendar        <= calendar_shape(cfg_cal_port, cfg_cal_len);
+        calendar_settle <= 2'd2;
+      end else if (calendar_settle != 0) begin
+        calendar_settle <= calendar_settle - 1'b1;
+      end
+      for (int port = 0; port < NUM_PORTS; port++)
+      if (cfg_apply[port] && port_quanta_small(port)) quanta_small[port] <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Service wait
   // ==========================================================================
   // The wait is counted only while the block holds single-cell unicast
@@ -277,7 +352,8 @@ module rp_tm_prop_chk #(
 
   // A queue of the port other than the network-control queue waits only
   // while it is the port's one backlogged queue, because the bound has no
-  // term for other DRR queues' turns.
+  // term for other DRR queues' turns. A port that no slot names is never
+  // evaluated, so its queues have no bound.
   function automatic logic service_open(input int queue);
     int   port = queue / QUEUES_PER_PORT;
     int   index = queue % QUEUES_PER_PORT;
@@ -287,7 +363,8 @@ module rp_tm_prop_chk #(
     if (other != index && waiting[port*QUEUES_PER_PORT+other] != 0) alone = 1'b0;
     return waiting[queue] != 0 && long_count == 0 && m_deq_ready && credits[port] != 0 &&
         !pause_rx[port*`RP_NUM_PRIO+prio] && !(deq_start && deq_queue == queue) &&
-        (index == NC_QUEUE || alone);
+        calendar_settle == 0 && !cfg_cal_load && calendar.slotted[port] &&
+        (index == NC_QUEUE || (alone && !quanta_small[port]));
   endfunction
 
   reg service_late;
@@ -305,18 +382,18 @@ module rp_tm_prop_chk #(
   always @* begin
     service_late = 1'b0;
     for (int queue = 0; queue < NUM_QUEUES; queue++)
-    if (service_wait[queue] > SERVICE_BOUND) service_late = 1'b1;
+    if (service_wait[queue] > service_bound) service_late = 1'b1;
   end
 
   a_service_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !service_late)
-  else $error("a backlogged queue waited more than %0d cycles", SERVICE_BOUND);
+  else $error("a backlogged queue waited more than %0d cycles", $sampled(service_bound));
 
 endmodule
 
 bind rp_tm rp_tm_prop_chk #(
     .NUM_PORTS      (NUM_PORTS),
     .QUEUES_PER_PORT(QUEUES_PER_PORT),
-    .NUM_CELLS      (NUM_CELLS),
-    .BUILD          (BUILD)
+    .CLASS_GROUPS   (CLASS_GROUPS),
+    .NUM_CELLS      (NUM_CELLS)
 ) u_tm_prop_chk (.*);

@@ -1325,6 +1325,8 @@ module tb;
       "single_queue_group": test_single_queue_group();
       "small_quanta":       test_small_quanta();
       "calendar_adjacent":  test_calendar_adjacent();
+      "calendar_slotless":  test_calendar_slotless();
+      "small_quanta_wait":  test_small_quanta_wait();
       default: begin
         automatic bit found = 0;
         pfc_tests(test_name, found);

@@ -875,3 +875,85 @@ task automatic test_calendar_adjacent();
   foreach (example[s]) if (s > 0) example[s] = s - 1;
   calendar_phase("calendar_adjacent 8 slots", example, 100, 2500);
 endtask
+
+// ============================================================================
+// Port without a calendar slot
+// ============================================================================
+// Every slot of one port names the next port while light single-cell traffic
+// runs to every port. The port must send nothing until its slots come back.
+task automatic test_calendar_slotless();
+  int            port = 3 % NUM_PORTS;
+  int            other = (port + 1) % NUM_PORTS;
+  int            slots                          [$];
+  int            sent = 0;
+  logic   [31:0] value;
+  longint        start;
+
+  watchdog_limit = cycle + 400000;
+  u_apb.read(REG_CAL_LEN, value);
+  for (int s = 0; s < int'(value); s++) begin
+    logic [31:0] slot_port;
+    u_apb.read(REG_CAL_SLOT + 16'(s * 4), slot_port);
+    if (slot_port == port) slots.push_back(s);
+  end
+  $display("calendar_slotless: port %0d holds %0d of %0d slots", port, slots.size(), value);
+  if (slots.size() == 0) tb_error($sformatf("port %0d has no slot in the reset calendar", port));
+  foreach (slots[i]) u_apb.write(REG_CAL_SLOT + 16'(slots[i] * 4), other);
+  wait_cycles(8);
+
+  set_mac_line_rates(1);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    gen_on[p]        = 1;
+    gen_rate[p]      = line_rate(p) / 20;
+    gen_len[p]       = 64;
+    gen_dest_mode[p] = DEST_SAME;
+    gen_queue[p]     = 0;
+  end
+  start = cycle;
+  while (cycle - start < 20000) begin
+    @(posedge clk);
+    if (m_deq_valid && m_deq_ready && m_deq_port == port) sent++;
+  end
+  $display("calendar_slotless: %0d packets held for port %0d, %0d cells sent",
+           model.queues[port*QUEUES_PER_PORT].size(), port, sent);
+  if (sent != 0) tb_error($sformatf("port %0d sent %0d cells without a slot", port, sent));
+  if (model.queues[port*QUEUES_PER_PORT].size() == 0)
+    tb_error($sformatf("no packet waited for port %0d", port));
+
+  // The restored calendar drains the held packets
+  stop_generators();
+  foreach (slots[i]) u_apb.write(REG_CAL_SLOT + 16'(slots[i] * 4), port);
+  wait_drained(200000);
+  expect_idle_buffer("calendar_slotless");
+endtask
+
+// ============================================================================
+// Single cell behind a long packet with small quanta
+// ============================================================================
+// With quanta of 256 bytes the single cell waits for the replenishments that
+// repay the 4,096-byte packet ahead of it.
+task automatic test_small_quanta_wait();
+  int port = 0;
+  int quanta[], group_quanta[];
+  longint long_end = -1;
+  longint short_start = -1;
+
+  watchdog_limit = cycle + 400000;
+  fill_quanta(quanta, group_quanta, '{256}, '{256});
+  program_quanta(port, quanta, group_quanta);
+  model.set_quanta(port, quanta, group_quanta);
+
+  push_raw(4096, 1, 0, 32'd1 << port, 0);
+  push_raw(64, 1, 0, 32'd1 << port, 0);
+  while (short_start < 0 && cycle < watchdog_limit) begin
+    @(posedge clk);
+    if (m_deq_valid && m_deq_ready && m_deq_port == port) begin
+      if (m_deq_first && m_deq_last) short_start = cycle;
+      else if (m_deq_last) long_end = cycle;
+    end
+  end
+  $display("small_quanta_wait: single cell left %0d cycles after the long packet",
+           short_start - long_end);
+  if (long_end < 0) tb_error("the long packet did not leave first");
+  wait_drained(200000);
+endtask
