@@ -26,6 +26,13 @@ append cycle. A mismatch fails the test.
 Every test is a line of ``dv/tests.txt`` and runs in ``make test``. A test
 passes when it prints ``TEST PASSED`` and the simulator reports no error.
 
+A reset can last one cycle (section 4 of the Rockport-TM Interface). A value
+sampled in that cycle is from before the reset, so an assertion that compares
+a value with its value of the cycle before leaves out the first cycle after a
+reset, and one that looks two cycles back leaves out two. The one-cycle reset
+test changes ``rst_n`` just after a clock edge, so that ``disable iff`` covers
+exactly the edge that samples the reset.
+
 2 Cover Points
 ==============
 
@@ -354,6 +361,10 @@ expected values come from the model or from the documents named.
    top_small_quanta_wait      A, B   Queue 0 of port 0 and its group get quanta of 256 bytes, then a
                                      4,096-byte packet and a 64-byte packet go to that queue alone. Both
                                      leave in order, and the wait of the single cell is printed
+   top_reset_one_cycle        A, B   Eight resets of exactly one cycle at random moments, 500 to 2,500
+                                     cycles apart, under random unicast traffic on every port, then 60
+                                     packets a port after the last. Every packet admitted after a reset
+                                     leaves as the model says, and the buffer drains
    unit_csr_small             Unit   Every counter of one queue counts in every cycle with no other queue
                                      pending, then the same after its words are loaded 40 below 0xFFFFFFFF.
                                      Each read matches the testbench's saturating counts

@@ -54,8 +54,14 @@ module rp_csr_chk (
   // Registered decode
   // ==========================================================================
   // The flags are a function of addr_reg, and the array blocks are disjoint.
+  // $stable in the first cycle after a reset of one cycle compares with
+  // the values from before the reset, so that cycle is left out.
+  logic first_cycle;
+
+  always_ff @(posedge clk) first_cycle <= !rst_n;
+
   a_decode_with_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle && $stable(
       addr_reg
   ) |-> $stable(
       {hit_reg, addr_mapped_reg, addr_read_only_reg}

@@ -221,12 +221,16 @@ module rp_mcast_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> bank_has[alloc_bank])
   else $error("rp_mcast: copy taken from an empty bank");
 
-  // One release count per copy free of the previous cycle
+  // One release count per copy free of the previous cycle. After a reset of
+  // one cycle cprel_want holds a free from before it, so the first cycle
+  // after a reset is left out.
   logic [1:0] cprel_want;
+  logic       first_cycle;
   always @(posedge clk) cprel_want <= 2'(cpfree_valid) + 2'(wcfree_valid);
+  always @(posedge clk) first_cycle <= !rst_n;
 
   a_cprel :
-  assert property (@(posedge clk) disable iff (!rst_n) cprel_count == cprel_want)
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle |-> cprel_count == cprel_want)
   else $error("rp_mcast: copy release count %0d, expected %0d", cprel_count, cprel_want);
 
   // ==========================================================================

@@ -79,14 +79,19 @@ module rp_pfcwd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (q_paused & q_dropmode) == '0)
   else $error("rp_pfcwd: drop-mode queue reported paused");
 
+  // A reset of one cycle leaves $past with the drop modes from before it
+  logic previous_reset_n;
+
+  always_ff @(posedge clk) previous_reset_n <= rst_n;
+
   a_dropmode_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) (q_dropmode & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n) previous_reset_n |-> (q_dropmode & ~$past(
       q_dropmode
   )) == evt_q_storm)
   else $error("rp_pfcwd: drop mode entered without a storm event, or the reverse");
 
   a_dropmode_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) (~q_dropmode & $past(
+  assert property (@(posedge clk) disable iff (!rst_n) previous_reset_n |-> (~q_dropmode & $past(
       q_dropmode
   )) == evt_q_restore)
   else $error("rp_pfcwd: drop mode left without a restore event, or the reverse");
@@ -289,16 +294,14 @@ module rp_pfcwd_chk #(
   // ==========================================================================
   // Sticky pause
   // ==========================================================================
-  logic              previous_reset_n;
   logic              previous_visit;
   logic [NUM_PG-1:0] previous_pause;
   logic [NUM_PG-1:0] previous_sticky;
 
   always_ff @(posedge clk) begin
-    previous_reset_n <= rst_n;
-    previous_visit   <= visit;
-    previous_pause   <= pause_rx & {NUM_PORTS{cfg_lossless_mask}};
-    previous_sticky  <= sticky_reg;
+    previous_visit  <= visit;
+    previous_pause  <= pause_rx & {NUM_PORTS{cfg_lossless_mask}};
+    previous_sticky <= sticky_reg;
   end
 
   a_sticky_set :

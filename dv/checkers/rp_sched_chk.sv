@@ -78,6 +78,12 @@ module rp_sched_chk #(
   assign pick_port  = PORT_W'(pick_queue / QUEUES_PER_PORT);
   assign pick_local = QID_W'(pick_queue % QUEUES_PER_PORT);
 
+  // Values sampled in a reset cycle are from before the reset, so checks
+  // against them skip one cycle after a reset, or two for the older copy.
+  logic [1:0] reset_history;
+
+  always_ff @(posedge clk) reset_history <= {reset_history[0], !rst_n};
+
   always_ff @(posedge clk) begin
     q_elig_prev     <= q_elig;
     q_elig_prev2    <= q_elig_prev;
@@ -125,7 +131,7 @@ module rp_sched_chk #(
   // The step behind a pick saw the status of two cycles before.
   a_nc_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid && pick_local != QID_W'(NC_QUEUE) |->
+    reset_history == '0 && pick_valid && pick_local != QID_W'(NC_QUEUE) |->
       !q_elig_prev2[pick_port*QUEUES_PER_PORT+NC_QUEUE])
   else $error("rp_sched: DRR pick on port %0d while network control was eligible", pick_port);
 
@@ -209,7 +215,7 @@ module rp_sched_chk #(
 
   a_ptr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !eval_d3 |-> g_ptr == g_ptr_prev && q_ptr == q_ptr_prev)
+    !reset_history[0] && !eval_d3 |-> g_ptr == g_ptr_prev && q_ptr == q_ptr_prev)
   else $error("rp_sched: DRR pointer moved without an evaluation");
 
   // ==========================================================================
@@ -241,13 +247,13 @@ module rp_sched_chk #(
 
       a_deficit_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !eval_d3 |-> deficit == deficit_prev ||
+        !reset_history[0] && !eval_d3 |-> deficit == deficit_prev ||
                      (deficit == 0 && deficit_prev > 0 && !nonempty_prev))
       else $error("rp_sched: deficit of queue %0d changed without an evaluation", q);
 
       a_empty_clear :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !nonempty_prev && deficit_prev > 0 && !eval_d3 |-> deficit == 0)
+        !reset_history[0] && !nonempty_prev && deficit_prev > 0 && !eval_d3 |-> deficit == 0)
       else $error("rp_sched: queue %0d kept a positive deficit while empty", q);
 
       // A quantum that lifts the deficit above zero is spent in the same step,
@@ -286,7 +292,8 @@ module rp_sched_chk #(
 
     a_group_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !eval_d3 |-> deficit == deficit_prev || (deficit == 0 && deficit_prev > 0 && !backlog_prev))
+      !reset_history[0] && !eval_d3 |->
+        deficit == deficit_prev || (deficit == 0 && deficit_prev > 0 && !backlog_prev))
     else $error("rp_sched: deficit of group %0d changed without an evaluation", g);
   end
 
@@ -348,7 +355,7 @@ module rp_sched_chk #(
 
     a_apply_value :
     assert property (@(posedge clk) disable iff (!rst_n)
-      changed |-> (active_q & drr_bits) == (shadow_q_prev & drr_bits) &&
+      !reset_history[0] && changed |-> (active_q & drr_bits) == (shadow_q_prev & drr_bits) &&
                   active_g == shadow_g_prev)
     else $error("rp_sched: quanta of port %0d are not the shadow values", p);
   end

@@ -40,6 +40,7 @@ module tb;
   localparam int NC_QUEUE = QUEUES_PER_PORT - 1;
 
   localparam real HALF_PERIOD = 1.3;
+  localparam real RESET_SKEW = 0.1;
 
   // ==========================================================================
   // Register map
@@ -1266,6 +1267,29 @@ module tb;
     expect_idle_buffer("reset_each");
   endtask
 
+  // Resets of one cycle at random moments under random unicast traffic
+  task automatic test_reset_one_cycle();
+    watchdog_limit = cycle + 400000;
+    start_random_traffic(-1);
+    for (int i = 0; i < 8; i++) begin
+      wait_cycles(500 + ($urandom % 2000));
+      $display("reset_one_cycle: reset at cycle %0d with %0d packets in the model", cycle,
+               model.backlog());
+
+      // rst_n changes just after an edge, so that disable iff (!rst_n) in
+      // the checkers covers exactly the edge that samples the reset.
+      #(RESET_SKEW) rst_n = 1'b0;
+      @(posedge clk);
+      reset_models();
+      start_random_traffic(-1);
+      #(RESET_SKEW) rst_n = 1'b1;
+    end
+
+    start_random_traffic(60);
+    wait_drained(2000000);
+    expect_idle_buffer("reset_one_cycle");
+  endtask
+
   `include "tb_reg_tests.svh"
   `include "tb_sched_tests.svh"
   `include "tb_pfc_tests.svh"
@@ -1327,6 +1351,7 @@ module tb;
       "calendar_adjacent":  test_calendar_adjacent();
       "calendar_slotless":  test_calendar_slotless();
       "small_quanta_wait":  test_small_quanta_wait();
+      "reset_one_cycle":    test_reset_one_cycle();
       default: begin
         automatic bit found = 0;
         pfc_tests(test_name, found);
