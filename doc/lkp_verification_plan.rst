@@ -53,8 +53,14 @@ They run in every test of the testbench that binds them.
    rp_lkp_acl_chk     The same for the ACL level RAMs
    rp_lkp_rule_chk    The same for the slot RAMs
    rp_lkp_out_chk     FIFO never past FIFO_DEPTH, both halves of a slot together,
-                      results in order
+                      results in order, credit return, completion and result event
+                      one cycle after their pop, bubble or join
    =================  ================================================================
+
+A value sampled in a reset cycle is from before the reset, and a reset can
+last one cycle (section 4 of the Rockport-TM Lookup Interface). The
+assertions that compare a value with one of the cycle before therefore leave
+out the first cycle after a reset.
 
 3 Cover Points
 ==============
@@ -120,6 +126,9 @@ comparison of every result with the model.
                           cycle after it
    lkp_reset_traffic      Reset with keys in flight and results waiting
    lkp_reset_command      Reset with commands queued and in flight
+   lkp_reset_one_cycle    Six resets of exactly one cycle with keys offered every cycle
+                          and lookups in the pipeline, tables loaded and committed
+                          before each
    lkp_random_init        Random start state of rp_lkp, then reset and traffic
    lkp_idle               Zero RAM enables within 16 cycles of draining, after keys and
                           after a command

@@ -81,16 +81,26 @@ module rp_lkp_out_chk #(
   // ==========================================================================
   // Credits, completions and events
   // ==========================================================================
+  // $past in the first cycle after a reset of one cycle reads the reset
+  // cycle, whose pop or join the reset drops, so that cycle is left out.
+  logic first_cycle;
+
+  always_ff @(posedge clk) first_cycle <= !rst_n;
+
   a_credit_per_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_return == $past(pop))
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle |-> credit_return == $past(pop))
   else $error("rp_lkp_out: credit return does not follow a pop");
 
   a_done_per_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_done == $past(join_bubble))
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle |-> cmd_done == $past(
+      join_bubble
+  ))
   else $error("rp_lkp_out: completion does not follow a bubble");
 
   a_result_event :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_result == $past(join_lookup))
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle |-> evt_result == $past(
+      join_lookup
+  ))
   else $error("rp_lkp_out: result event does not follow a join");
 
   a_event_with_result :

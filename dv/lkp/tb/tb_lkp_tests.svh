@@ -806,6 +806,33 @@ task automatic test_reset_command();
   finish_test();
 endtask
 
+// Resets of one cycle while keys enter every cycle, each with lookups in
+// the pipeline. The tables are loaded and committed again after each.
+task automatic test_reset_one_cycle();
+  longint unsigned in_flight_before;
+  reset_dut();
+  for (int i = 0; i < 6; i++) begin
+    small_routes(4, 2);
+    small_rules(6);
+    load_tables();
+    start_keys(100);
+    u_results.mode = u_results.READY_RANDOM;
+    u_results.ready_percent = 60;
+    wait_cycles(rand_range(100, 400));
+    in_flight_before = rp_lkp_cover_pkg::count("cp_reset_in_flight");
+    reset_enter();
+    reset_leave(1);
+    if (rp_lkp_cover_pkg::count("cp_reset_in_flight") == in_flight_before)
+      tb_error($sformatf("reset %0d with nothing in flight", i));
+    u_keys.enable = 0;
+    drain();
+  end
+  load_tables();
+  start_keys(100);
+  wait_cycles(600);
+  finish_test();
+endtask
+
 task automatic test_random_init();
   reset_dut(8);
   small_routes(6, 4);
@@ -1605,6 +1632,7 @@ task automatic run_test();
     "reset_alone":      test_reset_alone();
     "reset_traffic":    test_reset_traffic();
     "reset_command":    test_reset_command();
+    "reset_one_cycle":  test_reset_one_cycle();
     "random_init":      test_random_init();
     "idle":             test_idle();
     "l1_many_buckets":  test_l1_many_buckets();
