@@ -14,7 +14,9 @@ and every dequeued cell with the transaction-level model
 (``dv/tlm/rp_tm_model_pkg.sv``). Expected values come from the model or from
 the Rockport-TM Specification and the Rockport-TM Interface, never from the
 RTL. Bound checkers in ``dv/checkers`` hold the concurrent assertions of each
-unit and the cover points of this plan.
+unit and the cover points of this plan. The checker bound to ``rp_fifo``
+asserts that every push is taken, in every instance, because the FIFO drops a
+push while it is full and its users reserve room ahead.
 
 The testbench also follows every packet from the copy unit's input to its
 appends at rp_qmgr. The appends of each packet must name, in ascending port
@@ -270,6 +272,9 @@ counts, lists and references of the unit as in every other phase.
                                  admission rule allows, and no entry holds a descriptor
    cp_pick_in_visit_write        Pick of a queue in the write cycle of a watchdog visit       top_wd_visit_pick
                                  that read it as watched
+   cp_pkt_fifo_full              Completed-packet FIFO of rp_bufmgr_grant holding all 4       unit_bufmgr_small_1
+                                 entries
+   cp_dead_fifo_full             Dead-packet FIFO of rp_bufmgr_desc holding all 4 entries     unit_bufmgr_desc_small
    ============================  ===========================================================  ==========================
 
 The counter drain forwards from its write stage only for a drain of the same

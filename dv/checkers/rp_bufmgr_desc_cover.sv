@@ -3,18 +3,20 @@
 // ============================================================================
 
 module rp_bufmgr_desc_cover #(
-    parameter int DEPTH = 7
+    parameter int DEPTH      = 7,
+    parameter int DEAD_DEPTH = 4
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             dsc_put,
-    input logic [DEPTH-1:0] dsc_slot,
-    input logic [DEPTH-1:0] dsc_match,
-    input logic             wb_put,
-    input logic [DEPTH-1:0] put_slot,
-    input logic [DEPTH-1:0] wb_valid,
-    input logic             s1_valid,
-    input logic             s2_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            dsc_put,
+    input logic [               DEPTH-1:0] dsc_slot,
+    input logic [               DEPTH-1:0] dsc_match,
+    input logic                            wb_put,
+    input logic [               DEPTH-1:0] put_slot,
+    input logic [               DEPTH-1:0] wb_valid,
+    input logic                            s1_valid,
+    input logic                            s2_valid,
+    input logic [$clog2(DEAD_DEPTH+1)-1:0] dead_count
 );
 
   // ==========================================================================
@@ -44,19 +46,28 @@ module rp_bufmgr_desc_cover #(
       dsc_put && dsc_match == '0 && held == DEPTH - 2 && (wb_valid & ~from_decrement) == '0)
     rp_cover_pkg::hit("cp_descriptor_buffer_full");
 
+  // ==========================================================================
+  // Dead-packet FIFO
+  // ==========================================================================
+  cp_dead_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) dead_count == DEAD_DEPTH)
+    rp_cover_pkg::hit("cp_dead_fifo_full");
+
 endmodule
 
 bind rp_bufmgr_desc rp_bufmgr_desc_cover #(
-    .DEPTH(WB_DEPTH)
+    .DEPTH     (WB_DEPTH),
+    .DEAD_DEPTH(DEAD_DEPTH)
 ) u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .dsc_put  (dsc_put),
-    .dsc_slot (dsc_slot),
-    .dsc_match(dsc_match),
-    .wb_put   (wb_put),
-    .put_slot (put_slot),
-    .wb_valid (wb_valid_reg),
-    .s1_valid (s1_valid_reg),
-    .s2_valid (s2_valid_reg)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dsc_put   (dsc_put),
+    .dsc_slot  (dsc_slot),
+    .dsc_match (dsc_match),
+    .wb_put    (wb_put),
+    .put_slot  (put_slot),
+    .wb_valid  (wb_valid_reg),
+    .s1_valid  (s1_valid_reg),
+    .s2_valid  (s2_valid_reg),
+    .dead_count(dead_count)
 );

@@ -10,6 +10,7 @@ dv/checkers/rp_admit_queue_chk.sv
 dv/checkers/rp_admit_copy_chk.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_wbuf_chk.sv
+dv/checkers/rp_fifo_chk.sv
 dv/checkers/rp_mcast_chk.sv
 dv/checkers/rp_qmgr_chk.sv
 dv/checkers/rp_deq_chk.sv
@@ -24,6 +25,7 @@ dv/checkers/rp_tm_prop_chk.sv
 dv/checkers/rp_admit_cover.sv
 dv/checkers/rp_bufmgr_cover.sv
 dv/checkers/rp_bufmgr_desc_cover.sv
+dv/checkers/rp_bufmgr_grant_cover.sv
 dv/checkers/rp_mcast_cover.sv
 dv/checkers/rp_qmgr_cover.sv
 dv/checkers/rp_sched_cover.sv

@@ -17,5 +17,7 @@ dv/checkers/rp_chk_pkg.sv
 dv/checkers/rp_bufmgr_chk.sv
 dv/checkers/rp_freelist_prop_chk.sv
 dv/checkers/rp_wbuf_chk.sv
+dv/checkers/rp_fifo_chk.sv
 dv/checkers/rp_bufmgr_desc_cover.sv
+dv/checkers/rp_bufmgr_grant_cover.sv
 dv/unit/bufmgr/tb_bufmgr.sv
