@@ -175,6 +175,9 @@ The results below were measured by the named tests in the simulator, and by
                                  captured, the route side captured when both walks fail
    Register errors               100 PSLVERR cases, a full-queue wait of 14 cycles with      lkp_pslverr
                                  no error
+   Resets of one cycle           6 resets, each with keys in flight and a key taken in the   lkp_reset_one_cycle,
+                                 first cycle after it, 1,082 results (1,147 under            vl_lkp_reset_one_cycle
+                                 Verilator) equal to the model
    Line and branch coverage      100% of lines and branches of ``rtl/rp_lkp*``               make lkp-coverage
    Cover points                  18 of 18 hit                                                make lkp-coverage
    ============================  ==========================================================  ===========================

@@ -394,8 +394,11 @@ runner (``vl_`` runs).
    =============================  ==========================================================  ===============================
    Item                           Result                                                      Measured by
    =============================  ==========================================================  ===============================
-   Cover points                   86 of 86 listed points hit, each by at least one test       ``make coverage``
-                                  on a ``verilator:`` line
+   Cover points                   86 of 86 points then listed hit, each by at least one       ``make coverage``
+                                  test on a ``verilator:`` line
+   FIFO cover points              cp_pkt_fifo_full hit 10 and 1 times, cp_dead_fifo_full      vl_unit_bufmgr_small_1,
+                                  33 times, with Verilator coverage. The whole of             vl_unit_bufmgr_desc_small
+                                  ``make coverage`` has not been run with them
    Counter saturation             Q_DROPS loaded at 0xFFFFFFF0 reads 0xFFFFFFFF after 60      top_counter_saturation
                                   drops and holds. 207 reads and 3 clears met a drop in
                                   their access cycle, every read exact
@@ -423,6 +426,17 @@ runner (``vl_`` runs).
                                   cp_counter_drain_saturated 170 hits, 11 prefetches met      vl_unit_qmgr_small_1,
                                   by a tail link write of their word, 13 descriptor writes    vl_unit_bufmgr_desc_a
                                   with decrements holding 5 entries
+   Port without a slot            Port 3 sent no cell in 20,000 cycles while 38 (A) and 193   top_calendar_slotless,
+                                  (B) of its packets waited, every packet left after the      top_b_calendar_slotless
+                                  restore, and the longest counted service wait was 9 cycles
+   Small quanta behind a long     The single cell left 85 (A) and 63 (B) cycles after the     top_small_quanta_wait,
+   packet                         4,096-byte packet, in order and with no assertion firing    top_b_small_quanta_wait
+   Resets of one cycle            8 resets a run, 2,155 (A) and 1,563 (B) packets admitted,   top_reset_one_cycle,
+                                  every one checked by the model, buffer empty after the      top_b_reset_one_cycle
+                                  drain
+   New tests under Verilator      The build B lines of the three tests above pass. The        vl_top_b_calendar_slotless,
+                                  build A lines have not been run under Verilator, because    vl_top_b_small_quanta_wait,
+                                  their build did not finish within the runner's limit        vl_top_b_reset_one_cycle
    Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
                                                                                               top_mc_random on seeds 3 to 8
                                                                                               and 4 to 6 (build B)
