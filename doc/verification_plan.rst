@@ -14,7 +14,9 @@ and every dequeued cell with the transaction-level model
 (``dv/tlm/rp_tm_model_pkg.sv``). Expected values come from the model or from
 the Rockport-TM Specification and the Rockport-TM Interface, never from the
 RTL. Bound checkers in ``dv/checkers`` hold the concurrent assertions of each
-unit and the cover points of this plan.
+unit and the cover points of this plan. The checker bound to ``rp_fifo``
+asserts that every push is taken, in every instance, because the FIFO drops a
+push while it is full and its users reserve room ahead.
 
 The testbench also follows every packet from the copy unit's input to its
 appends at rp_qmgr. The appends of each packet must name, in ascending port
@@ -25,6 +27,13 @@ append cycle. A mismatch fails the test.
 
 Every test is a line of ``dv/tests.txt`` and runs in ``make test``. A test
 passes when it prints ``TEST PASSED`` and the simulator reports no error.
+
+A reset can last one cycle (section 4 of the Rockport-TM Interface). A value
+sampled in that cycle is from before the reset, so an assertion that compares
+a value with its value of the cycle before leaves out the first cycle after a
+reset, and one that looks two cycles back leaves out two. The one-cycle reset
+test changes ``rst_n`` just after a clock edge, so that ``disable iff`` covers
+exactly the edge that samples the reset.
 
 2 Cover Points
 ==============
@@ -263,6 +272,9 @@ counts, lists and references of the unit as in every other phase.
                                  admission rule allows, and no entry holds a descriptor
    cp_pick_in_visit_write        Pick of a queue in the write cycle of a watchdog visit       top_wd_visit_pick
                                  that read it as watched
+   cp_pkt_fifo_full              Completed-packet FIFO of rp_bufmgr_grant holding all 4       unit_bufmgr_small_1
+                                 entries
+   cp_dead_fifo_full             Dead-packet FIFO of rp_bufmgr_desc holding all 4 entries     unit_bufmgr_desc_small
    ============================  ===========================================================  ==========================
 
 The counter drain forwards from its write stage only for a drain of the same
@@ -346,6 +358,18 @@ expected values come from the model or from the documents named.
                                      queue's visit, so that a pick lands in the write cycle of a visit that
                                      read the queue as watched. Each storm comes within the window counted
                                      from the last pick, and cp_pick_in_visit_write must be hit
+   top_calendar_slotless      A, B   Both build A slots of port 3 (the one slot in build B) are rewritten to
+                                     name port 4 (port 0), under single-cell traffic at 1/20 of line rate to
+                                     queue 0 of every port. Port 3 must send no cell in 20,000 cycles and its
+                                     packets must wait, then the calendar is restored and every packet leaves
+                                     as the model says
+   top_small_quanta_wait      A, B   Queue 0 of port 0 and its group get quanta of 256 bytes, then a
+                                     4,096-byte packet and a 64-byte packet go to that queue alone. Both
+                                     leave in order, and the wait of the single cell is printed
+   top_reset_one_cycle        A, B   Eight resets of exactly one cycle at random moments, 500 to 2,500
+                                     cycles apart, under random unicast traffic on every port, then 60
+                                     packets a port after the last. Every packet admitted after a reset
+                                     leaves as the model says, and the buffer drains
    unit_csr_small             Unit   Every counter of one queue counts in every cycle with no other queue
                                      pending, then the same after its words are loaded 40 below 0xFFFFFFFF.
                                      Each read matches the testbench's saturating counts
@@ -423,8 +447,11 @@ runner (``vl_`` runs).
    =============================  ==========================================================  ===============================
    Item                           Result                                                      Measured by
    =============================  ==========================================================  ===============================
-   Cover points                   86 of 86 listed points hit, each by at least one test       ``make coverage``
-                                  on a ``verilator:`` line
+   Cover points                   86 of 86 points then listed hit, each by at least one       ``make coverage``
+                                  test on a ``verilator:`` line
+   FIFO cover points              cp_pkt_fifo_full hit 10 and 1 times, cp_dead_fifo_full      vl_unit_bufmgr_small_1,
+                                  33 times, with Verilator coverage. The whole of             vl_unit_bufmgr_desc_small
+                                  ``make coverage`` has not been run with them
    Counter saturation             Q_DROPS loaded at 0xFFFFFFF0 reads 0xFFFFFFFF after 60      top_counter_saturation
                                   drops and holds. 207 reads and 3 clears met a drop in
                                   their access cycle, every read exact
@@ -452,6 +479,17 @@ runner (``vl_`` runs).
                                   cp_counter_drain_saturated 170 hits, 11 prefetches met      vl_unit_qmgr_small_1,
                                   by a tail link write of their word, 13 descriptor writes    vl_unit_bufmgr_desc_a
                                   with decrements holding 5 entries
+   Port without a slot            Port 3 sent no cell in 20,000 cycles while 38 (A) and 193   top_calendar_slotless,
+                                  (B) of its packets waited, every packet left after the      top_b_calendar_slotless
+                                  restore, and the longest counted service wait was 9 cycles
+   Small quanta behind a long     The single cell left 85 (A) and 63 (B) cycles after the     top_small_quanta_wait,
+   packet                         4,096-byte packet, in order and with no assertion firing    top_b_small_quanta_wait
+   Resets of one cycle            8 resets a run, 2,155 (A) and 1,563 (B) packets admitted,   top_reset_one_cycle,
+                                  every one checked by the model, buffer empty after the      top_b_reset_one_cycle
+                                  drain
+   New tests under Verilator      The build B lines of the three tests above pass. The        vl_top_b_calendar_slotless,
+                                  build A lines have not been run under Verilator, because    vl_top_b_small_quanta_wait,
+                                  their build did not finish within the runner's limit        vl_top_b_reset_one_cycle
    Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
                                                                                               top_mc_random on seeds 3 to 8
                                                                                               and 4 to 6 (build B)
