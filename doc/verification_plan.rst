@@ -356,7 +356,60 @@ expected values come from the model or from the documents named.
                                      other than the last five, while new multicast packets write
                                      descriptors. Every count, release and cell is checked, and
                                      cp_descriptor_buffer_full must be hit
+   top_nc_strict              A, B   From the first cycle the network-control queue and DRR queue 0 of port 0
+                                     each hold five or more waiting 2,048-byte unicast packets from ingress
+                                     priorities 0 to 2, and the MAC drains at line rate. Over 60,000 cycles
+                                     no network-control packet may start behind more than two DRR starts
+                                     counted from its last grant (section 3.1), and the port must stay within
+                                     0.5% of line rate
+   top_calendar_adjacent5     A, B   Build A: CAL_LEN 24 with port 0 in slots 0 to 4, ports 1 to 15 once and
+                                     ports 16 and 17 twice, spread. Every calendar port holds 400 or more
+                                     waiting single-cell packets, in proportion to its slots, and each MAC
+                                     returns a credit in the cycle after its cell. Over 4,000 cycles port 0
+                                     must take 5/24 = 0.2083 of the packet starts and every other port k/24,
+                                     each within 0.01. Build B uses the calendar of section 3.2
+   top_full_rate_jumbo        A, B   9,216-byte unicast requests on every port in every cycle in which the
+                                     source has room, each to its own port, and each MAC returns a credit in
+                                     the cycle after its cell. Once the cells held grow by at most 10 in
+                                     1,000 cycles, which must happen within 60,000 cycles, cells granted and
+                                     cells dequeued per cycle over 20,000 cycles must each be at least 0.99
    =========================  =====  ===========================================================================
+
+3.1 Network-Control Bound
+-------------------------
+
+A network-control packet becomes visible to the scheduler a few cycles after
+its last grant. A DRR packet picked before then can still start after that
+grant, but from its pick to its last cell it holds one of the two packet
+contexts of its port (section 5.2 of the Rockport-TM Specification). While
+the network-control queue holds a packet, in flight or not, the port must take
+no new DRR pick. At most two DRR packets can therefore start between the last
+grant of a network-control packet and its own start, and top_nc_strict allows
+exactly two. With the network-control queue kept backlogged, its packets then
+leave back to back.
+
+The reference model checks the same rule at every DRR packet start of every
+test. Such a packet was picked no earlier than the last cell of the port's
+packet two back, less the model's pick slack of 16 cycles. The start is
+reported when, from 16 cycles before that point, the network-control queue of
+its port held an unstarted packet that was not paused, not in drop mode and
+not a copy that admission may have left out.
+
+3.2 Calendar of Build B
+-----------------------
+
+A port with k of the L slots gets k / L of the evaluations only up to one
+evaluation in 4 cycles. The four shares of build B add up to 1, so every port
+within that limit has exactly 1/4 and all four ports are in the calendar. With
+five adjacent slots for port 0, the shortest such calendar has 20 slots, five
+for each port. top_b_calendar_adjacent5 places port 0 in slots 0 to 4 and
+ports 1, 2 and 3 in turn in slots 5 to 19, fills 1,200 single-cell packets per
+port and measures 3,000 cycles. Every port is then at the limit, and the
+window after each evaluation spaces a port's evaluations 4 cycles apart
+whatever happens to its claims, so a lost claim changes no share there. The
+test checks that each port takes 0.25 of the packet starts within 0.01 and
+that no port runs empty. The claims of five adjacent slots are checked in build
+A only.
 
 4 Results
 =========
@@ -402,6 +455,25 @@ runner (``vl_`` runs).
    Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
                                                                                               top_mc_random on seeds 3 to 8
                                                                                               and 4 to 6 (build B)
+   Strict priority of network     Build A: 50 network-control and 46 DRR starts in 60,000     top_nc_strict,
+   control                        cycles, up to 8 DRR starts behind a control packet's last   top_b_nc_strict
+                                  grant and 43 packets over the bound of 2. Build B: 239
+                                  and 234, up to 8 (9 under Verilator), 231 over. Both fail
+                                  (known issues), and
+                                  the model's check of the rule also fails top_random_1,
+                                  top_random_init, top_mc_random_1 and top_mc_random_2 on
+                                  DRR picks while a network-control packet waited (during
+                                  the walk of a multi-cell one where traced)
+   Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
+                                  0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
+                                  (2/24). Fails (known issue). Build B: every port 0.2500,
+                                  also under Verilator
+   Jumbo frames at full rate      Build A: 0.9989 cells granted and 0.9989 dequeued per       top_full_rate_jumbo,
+                                  cycle, 101 cells held from 6,000 cycles on. Build B: the    top_b_full_rate_jumbo
+                                  cells held still grew by 46 in 1,000 cycles at 60,000
+                                  cycles, then 0.9940 granted and 0.9468 dequeued per
+                                  cycle, the same under Verilator. Build B fails (known
+                                  issue)
    =============================  ==========================================================  ===============================
 
 5 Limits
