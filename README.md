@@ -40,9 +40,11 @@ thin margins and the cases that the checks do not reach.
 Since the release, the queue manager's prefetch request leaves a register, the
 admission path was shortened, the layout runs time their minimum port delays
 from a launching flop and lay out the register files, the testbench compares
-every multicast packet's appends with the model, and tests reach four cases
-that release 1.0 did not. The figures below are those of the current RTL
-unless a row says otherwise.
+every multicast packet's appends with the model, tests reach four cases
+that release 1.0 did not, and each dequeue context requests its next link read
+a cycle earlier, so one port walks a multi-cell packet at one cell every three
+cycles. The figures below are those of the current RTL unless a row says
+otherwise.
 
 ## Features
 
@@ -138,6 +140,7 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Line rate, 64-byte unicast, offered at line rate | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 (A), 1.0000 (B) | `make test` (top_line_rate, top_b_line_rate) |
 | No lossless drop with PFC active | zero | LOSSLESS_DROPS 0 and model 0 at 64-byte full load, 10 ports paused in bursts | `make test` (top_pfc_line_rate) |
 | Cells per cycle, all ports, unlimited MACs | 1 in, 1 out | 0.998 per cycle in and out (offered 0.998) | `make test` (top_full_rate) |
+| Cells per cycle, 9,216-byte packets on every port, unlimited MACs | 1 in, 1 out | 0.9988 per cycle in and out, 83 cells held (A and B) | `make test` (top_full_rate_jumbo, top_b_full_rate_jumbo) |
 | One backlogged queue, 64-byte packets | one packet per 5 cycles (5.16 for build B) | one per 4.000 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
 | DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | every queue at least 4,929 bytes inside its bound | `make test` (top_fairness) |
 | Repeated short pauses | within one quantum plus 9,216 bytes | worst window 5,250 bytes from half share | `make test` (top_short_pauses) |
@@ -156,13 +159,13 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list | every test passes | 109 of 109 pass on the merged RTL, 63 in the simulator and the 46 of the `verilator:` lines under Verilator; before the timing and test branches were merged, each branch passed its whole list in the simulator | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
-| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,557 of 1,557), branches 99.9% (1,219 of 1,220), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point hit | 86 of 86 hit | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the current RTL; the safety proof took 1,521 s beside the other CI legs | `make formal` |
+| Whole test list | every test passes | 109 of 109 pass on the merged RTL, 63 in the simulator and the 46 of the `verilator:` lines under Verilator; before the timing and test branches were merged, each branch passed its whole list in the simulator. Not rerun whole after the three-cycle dequeue walk | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
+| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,557 of 1,557), branches 99.9% (1,219 of 1,220), 5 exclusions with reasons in `dv/coverage_exclusions.txt`, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
+| Test-plan cover points | every point hit | 86 of 86 hit, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the RTL before the three-cycle dequeue walk (not rerun since); the safety proof took 1,521 s beside the other CI legs | `make formal` |
 | Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
-| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops | `make synth` |
-| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops | `make synth` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops, before the three-cycle dequeue walk (not rerun since) | `make synth` |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops, before the three-cycle dequeue walk (not rerun since) | `make synth` |
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
 | Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_reset_x) |
 | Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +671.1 ps, rp_sched at the slow corner; worst hold +25.1 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net). The rp_sched run ends at 62,943 cells against 98,401 with the ideal-edge hold basis | `make pnr` |
@@ -179,7 +182,7 @@ figures that count for the clock.
 | rp_admit | +347.3 | 98,200 | 12,349 |
 | rp_bufmgr | +413.2 | 13,974 | 2,693 |
 | rp_qmgr | +313.0 | 123,672 | 19,495 |
-| rp_deq | +477.6 | 21,064 | 5,069 |
+| rp_deq | +464.8 | 21,495 | 5,069 |
 | rp_sched | +340.3 | 48,158 | 9,672 |
 | rp_pfcwd | +361.5 | 14,107 | 3,259 |
 | rp_csr | +295.1 | 69,017 | 13,220 |
@@ -199,7 +202,7 @@ the rp_sched run 35,267 hold buffers.
 | rp_mcast (8 macros) | 5,693 / 16,491 | +1041.4 / +1333.1 | +61.4 / +25.1 | 7,206 |
 | rp_bufmgr (20 macros) | 13,974 / 44,077 | +783.5 / +1384.4 | +39.6 / +33.8 | 23,994 |
 | rp_pfcwd | 14,107 / 16,833 | +802.0 / +1326.3 | +75.8 / +34.7 | 16,654 |
-| rp_deq | 21,064 / 23,244 | +1028.6 / +1542.8 | +51.5 / +32.2 | 22,364 |
+| rp_deq | 21,495 / 23,984 | +1088.7 / +1554.0 | +51.6 / +28.5 | 23,103 |
 | rp_sched | 48,158 / 62,943 | +671.1 / +1242.1 | +45.3 / +33.4 | 66,643 |
 | rp_csr (4 register files) | 69,017 / 89,020 | +861.8 / +1558.7 | +62.5 / +34.0 | 84,907 |
 
