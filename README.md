@@ -163,9 +163,9 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,557 of 1,557), branches 99.9% (1,219 of 1,220), 5 exclusions with reasons in `dv/coverage_exclusions.txt`, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
 | Test-plan cover points | every point hit | 86 of 86 hit, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
 | Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the RTL before the three-cycle dequeue walk (not rerun since); the safety proof took 1,521 s beside the other CI legs | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
-| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +87.4 ps, from `u_csr.u_events.u_traffic.segment_reg` to `u_csr.u_events.u_traffic.add_from_wrote_reg` inside the register block; 423,094 cells, 66,594 flops, before the three-cycle dequeue walk (not rerun since) | `make synth` |
-| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack +83.0 ps, from the input `s_apb_penable` to `u_csr.u_events.u_watchdog.wrote_second_reg`; 168,447 cells, 27,699 flops, before the three-cycle dequeue walk (not rerun since) | `make synth` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). The three rp_deq rows (M008, M017, M027) were rerun and killed on the current RTL, the others before the three-cycle dequeue walk. The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +73.5 ps, from `u_admit.pre_sel_reg` to `u_admit.dec_admit_reg` inside the admission unit; 422,839 cells, 66,594 flops | `make synth` (3 threads) |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack -115.5 ps (missed), from the input `s_apb_psel` to `u_csr.u_events.u_traffic.wrote_first_reg` and `wrote_second_reg`, the only 64 failing endpoints; rp_deq's worst path has +666.8 ps; 166,482 cells, 27,699 flops | `make synth` (3 threads) |
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
 | Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_reset_x) |
 | Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +671.1 ps, rp_sched at the slow corner; worst hold +25.1 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net). The rp_sched run ends at 62,943 cells against 98,401 with the ideal-edge hold basis | `make pnr` |
@@ -257,7 +257,8 @@ reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Full-build margin | Full builds A and B meet 2.6 ns with +87.4 ps and +83.0 ps (`make synth`). The ten worst paths of each build lie inside one unit, in the counter drain of the register block and the admission decision (build A) and from an APB input into the watchdog counters (build B). The inter-unit path of release 1.0, from the prefetch hold flag of the queue manager to a copy link RAM address in rp_mcast (+19.6 ps), now starts at the prefetch request register. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Full build B clock | Synthesis of build B misses 2.6 ns by 115.5 ps on the register block's APB decode, from `s_apb_psel` through nets of fanout 50 to 70 into `u_csr.u_events.u_traffic.wrote_first_reg` and `wrote_second_reg`. The path lies wholly inside the register block and must be shortened in its RTL. |
+| Full-build margin | Full build A meets 2.6 ns with +73.5 ps (`make synth`). The ten worst paths of each build lie inside one unit, in the admission decision (build A) and from an APB input into the traffic counters of the register block (build B). The inter-unit path of release 1.0, from the prefetch hold flag of the queue manager to a copy link RAM address in rp_mcast (+19.6 ps), now starts at the prefetch request register. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
 | Channels between units without a flop | The unit ports of `rtl/rp_tm.v` were traced one by one. Three requests still pass logic of their source unit after an input from another unit. The tail and copy link writes of rp_qmgr are formed from the append of rp_mcast through the queue's tail lookup, the pick of rp_sched is qualified in its own cycle by the status of rp_qmgr, rp_deq and rp_pfcwd, and the cell free of rp_deq follows the `m_deq` handshake. A registered link write needs its word forwarded to every read that can meet it and the head held until it is written, and a registered pick or cell free moves the status reads of section 6.3 of the interface document, or its release and grant rule of section 5, by one cycle, so none of the three was changed. Every other request and status between units leaves a flop or a FIFO, at most through a gate that splits or decodes registered values. The readies depend on their valid as section 4 of the interface document allows. |
 | Layout scope | rp_admit and rp_qmgr are laid out only in the formal build. The register files are laid out only in the rp_csr run, where the macro placer's mirrored placements had to be turned back to R0 by a hook (`syn/pnr/macro_orient.tcl`) to clear 438 router DRC violations at their pins. |
 | Port hold basis | The minimum port delays of a layout run count from one flop's clock pin, so the skew between that leaf and the flops of the neighbouring units is not modelled. The maximum delays still count from the ideal edge, so an input path of a run gains the tree's insertion delay and an output path loses it. |
