@@ -990,6 +990,9 @@ task automatic test_calendar_adjacent5();
     slots = '{0, 0, 0, 0, 0, 1, 2, 3, 4, 16, 5, 6, 7, 8, 17, 9, 10, 11, 12, 16, 13, 14, 15, 17};
     calendar_phase("calendar_adjacent5 24 slots", slots, 100, 4000);
   end
+endtask
+
+// ============================================================================
 // Port without a calendar slot
 // ============================================================================
 // Every slot of one port names the next port while light single-cell traffic
