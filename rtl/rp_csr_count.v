@@ -403,8 +403,11 @@ module rp_csr_count #(
   // instead, so the word is never read.
   assign write_kinds = write_kinds_reg & ~clear_at_write;
 
+  // The wrote stage loads even when a clear cancels the write, to keep the
+  // bus decode off its enables. Its word is then never forwarded, because
+  // the forward flags are formed from the cancelled kinds.
   always @(posedge clk) begin
-    if (|write_kinds) begin
+    if (|write_kinds_reg) begin
       wrote_first_reg  <= write_first_reg;
       wrote_second_reg <= write_second_reg;
     end
