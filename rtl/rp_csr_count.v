@@ -91,7 +91,8 @@ module rp_csr_count #(
   // Drain head (stage 0)
   reg  [    SEGMENT_W-1:0] segment_reg;
   wire [    SEGMENT_W-1:0] segment_next;
-  reg  [      SEGMENT-1:0] offset_reg;
+  reg  [   NUM_QUEUES-1:0] head_reg;
+  wire [      SEGMENT-1:0] head_first;
   reg  [      SEGMENT-1:0] after_reg;
   wire [   NUM_QUEUES-1:0] head;
   reg  [      QUEUE_W-1:0] drain_queue;
@@ -165,7 +166,16 @@ module rp_csr_count #(
       assign clear_first_hit[q] = clear_en & ~clear_second & (clear_queue == q);
       assign clear_second_hit[q] = clear_en & clear_second & (clear_queue == q);
       assign read_hit[q] = (read_queue == q);
-      assign head[q] = offset_reg[q%SEGMENT] & (segment_reg == HOME[SEGMENT_W-1:0]);
+
+      // The head is kept one-hot per queue, so the drain muxes start at a flop
+      // and not at the segment compare.
+      always @(posedge clk) begin
+        if (!rst_n) head_reg[q] <= 1'b0;
+        else if (drain_step)
+          head_reg[q] <= head_first[q%SEGMENT] & (segment_reg == HOME[SEGMENT_W-1:0]);
+      end
+
+      assign head[q] = head_reg[q];
       assign drain_here[q] = drain_step & head[q];
 
       // A clear drops the increment of its own cycle
@@ -237,6 +247,7 @@ module rp_csr_count #(
   end
 
   assign later_after = later_prefix << 1;
+  assign head_first = later_mask & ~later_after;
   assign segment_next = (segment_reg == LAST_SEGMENT[SEGMENT_W-1:0]) ? {SEGMENT_W{1'b0}} :
       segment_reg + 1'b1;
 
@@ -245,15 +256,12 @@ module rp_csr_count #(
   always @(posedge clk) begin
     if (!rst_n) begin
       segment_reg <= {SEGMENT_W{1'b0}};
-      offset_reg  <= {SEGMENT{1'b0}};
       after_reg   <= {SEGMENT{1'b1}};
     end else if (drain_step) begin
       if (|later_mask) begin
-        offset_reg <= later_mask & ~later_after;
-        after_reg  <= later_after;
+        after_reg <= later_after;
       end else begin
         segment_reg <= segment_next;
-        offset_reg  <= {SEGMENT{1'b0}};
         after_reg   <= {SEGMENT{1'b1}};
       end
     end
