@@ -4,7 +4,9 @@
 
 # A mirrored register-file macro left the router with spacing faults on M4
 # between the routes to its pins and the macro's own power shapes, so each
-# one is put back to R0 where the macro placer left it.
+# one is put back to R0 near where the macro placer left it. The new place
+# is snapped to the track grid, because a turned macro kept at its exact
+# place can leave its pins off their tracks with no access point.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 
@@ -20,6 +22,6 @@ foreach inst [$block getInsts] {
   set box [$inst getBBox]
   set location [list [expr {double([$box xMin]) / $micron}] [expr {double([$box yMin]) / $micron}]]
   $inst setPlacementStatus PLACED
-  place_macro -macro_name [$inst getName] -location $location -orientation R0 -exact
+  place_macro -macro_name [$inst getName] -location $location -orientation R0
   $inst setPlacementStatus $status
 }
