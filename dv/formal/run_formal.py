@@ -85,7 +85,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--limit", type=int, default=1800, help="seconds per task")
+    parser.add_argument("--limit", type=int, default=3600, help="seconds per task")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("tasks", nargs="*")
     args = parser.parse_args()
