@@ -275,15 +275,6 @@ one per cell of its MAC's FIFO. A cell is sent only after the link read it
 needs has been granted by the link RAM, and is freed at its m_deq handshake.
 When a packet's last cell is freed, its ingress accounting is released.
 
-Each context walks its packet ahead of its sends. It keeps up to two cells
-whose link reads have been granted and sends them in order. The read of the
-next cell is requested in the cycle before the answer that names it arrives
-and is presented in the cycle after that answer. A context whose reads meet
-no other request and no refusal therefore presents one read every three
-cycles, and one port sends a multi-cell packet at one cell every three cycles.
-Four ports together ask for 1.33 reads per cycle, against the one link or copy
-read per cycle that rp_deq presents.
-
 5.3 Link RAM access
 -------------------
 

@@ -506,9 +506,12 @@ runner (``vl_`` runs).
                                   0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
                                   (2/24). Fails (known issue). Build B: every port 0.2500,
                                   also under Verilator
-   Jumbo frames at full rate      Build A: 0.9988 cells granted and 0.9988 dequeued per       top_full_rate_jumbo,
-                                  cycle, 83 cells held from 6,000 cycles on. Build B: the     top_b_full_rate_jumbo
-                                  same rates, 83 cells held from 6,000 cycles on
+   Jumbo frames at full rate      Build A: 0.9989 cells granted and 0.9989 dequeued per       top_full_rate_jumbo,
+                                  cycle, 101 cells held from 6,000 cycles on. Build B: the    top_b_full_rate_jumbo
+                                  cells held still grew by 46 in 1,000 cycles at 60,000
+                                  cycles, then 0.9940 granted and 0.9468 dequeued per
+                                  cycle, the same under Verilator. Build B fails (known
+                                  issue)
    =============================  ==========================================================  ===============================
 
 5 Limits

@@ -181,7 +181,6 @@ module rp_deq #(
   wire [         NUM_CTX-1:0] rd_load;
   wire [         NUM_CTX-1:0] rd_grant;
   wire [         NUM_CTX-1:0] rsp_walk;
-  wire [         NUM_CTX-1:0] rsp_soon;
   wire                        rsp_copy;
   wire [          CELL_W-1:0] rsp_cell;
 
@@ -227,7 +226,6 @@ module rp_deq #(
           .rd_load          (rd_load[2*p+:2]),
           .rd_grant         (rd_grant[2*p+:2]),
           .rsp_walk         (rsp_walk[2*p+:2]),
-          .rsp_soon         (rsp_soon[2*p+:2]),
           .rsp_copy         (rsp_copy),
           .rsp_cell         (rsp_cell),
           .pick             (pick[p]),
@@ -432,10 +430,6 @@ module rp_deq #(
   wire rsp_take = tag2_valid_reg & (tag2_copy_reg ? m_crd_rsp_valid : m_lrd_rsp_valid);
   wire rsp_to_walk = rsp_take & (tag2_copy_reg | ~tag2_succ_reg);
 
-  // Every read is answered two cycles after its grant, so the first tag stage
-  // announces the walk response of the next cycle.
-  wire soon_to_walk = tag1_valid_reg & (tag1_copy_reg | ~tag1_succ_reg);
-
   assign rsp_copy = tag2_copy_reg;
   assign rsp_cell = tag2_copy_reg ? m_crd_rsp_id : m_lrd_rsp_data[CELL_W-1:0];
 
@@ -444,7 +438,6 @@ module rp_deq #(
       localparam [CTX_W-1:0] CTX = p;
 
       assign rsp_walk[p] = rsp_to_walk & (tag2_ctx_reg == CTX);
-      assign rsp_soon[p] = soon_to_walk & (tag1_ctx_reg == CTX);
     end
   endgenerate
 

@@ -23,7 +23,6 @@ module rp_deq_ctx #(
     rd_load,
     rd_grant,
     rsp_walk,
-    rsp_soon,
     rsp_copy,
     rsp_cell,
     pop,
@@ -66,7 +65,6 @@ module rp_deq_ctx #(
   input wire rd_load;
   input wire rd_grant;
   input wire rsp_walk;
-  input wire rsp_soon;
   input wire rsp_copy;
   input wire [CELL_W-1:0] rsp_cell;
 
@@ -241,16 +239,15 @@ module rp_deq_ctx #(
   // ==========================================================================
   // Read request
   // ==========================================================================
-  // The request is raised in the cycle before a walk response arrives, so the
-  // arbiter can take it in the response cycle with the response as address.
-  // A context then reads once every three cycles. A request held back for
-  // want of queue room is raised again by the response or the walk register.
-  wire walk_request = needs_read & rq_room & (walk_ok_reg | rsp_walk | rsp_soon);
+  // The request is raised in the cycle a response arrives, one cycle before
+  // the walk cell register shows it, so a context can read once every four
+  // cycles. The arbiter samples the address a cycle later.
+  wire walk_request = needs_read & rq_room & (walk_ok_reg | rsp_walk);
 
   assign rd_request = (start & ~start_direct) |
       (busy_reg & ~rd_pend_reg & (copy_read_reg | walk_request));
   assign rd_copy = copy_read_reg;
-  assign rd_addr = rsp_walk ? rsp_cell : walk_cell_reg;
+  assign rd_addr = walk_cell_reg;
   assign rd_succ = copy_read_reg ? succ_reg : ~(|walk_left_reg[NCELL_W-1:1]);
 
   // ==========================================================================

@@ -25,7 +25,6 @@ module rp_deq_port #(
     rd_load,
     rd_grant,
     rsp_walk,
-    rsp_soon,
     rsp_copy,
     rsp_cell,
     pick,
@@ -69,7 +68,6 @@ module rp_deq_port #(
   input wire [1:0] rd_load;
   input wire [1:0] rd_grant;
   input wire [1:0] rsp_walk;
-  input wire [1:0] rsp_soon;
   input wire rsp_copy;
   input wire [CELL_W-1:0] rsp_cell;
 
@@ -155,7 +153,6 @@ module rp_deq_port #(
           .rd_load        (rd_load[s]),
           .rd_grant       (rd_grant[s]),
           .rsp_walk       (rsp_walk[s]),
-          .rsp_soon       (rsp_soon[s]),
           .rsp_copy       (rsp_copy),
           .rsp_cell       (rsp_cell),
           .pop            (pop[s]),
