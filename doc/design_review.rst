@@ -77,9 +77,9 @@ The changes below altered the architecture after the first landing. They
 pipelined the scheduler, the admission counters, the watchdog visit and the
 register decode for the clock, moved the per-queue counters into register
 files, and built the copy unit and its pool. Later changes held network
-control through the walk of its head, widened the calendar claims, let the
-dequeue walk request its reads a cycle earlier and timed the reset input.
-Each was worked through with the cases below before it was taken.
+control through the walk of its head, widened the calendar claims, shortened
+the counter drain and timed the reset input. Each was worked through with the
+cases below before it was taken.
 
 .. table:: Later change cases
 
@@ -153,14 +153,10 @@ Each was worked through with the cases below before it was taken.
    21   Five adjacent calendar slots of one port give it 4 of every 23      Medium    The claim count holds 16, a quarter of the 64 slots,  top_calendar_adjacent5
         evaluations, because a two-bit claim count keeps only three claims            and a flop of its own tells the search that a port
                                                                                       holds a claim
-   22   Each dequeue context asks for its next link read a cycle after the  High      The first response tag announces a walk answer a      top_b_full_rate_jumbo,
-        answer arrives, so a port walks a packet at one cell every 4                  cycle early and the answer itself is the next read    top_full_rate_jumbo
-        cycles and build B sends 0.947 cells per cycle with 9,216-byte                address, so a context reads every 3 cycles
-        frames
-   23   In the full builds an APB clear reaches the enables of the counter  Medium    The wrote stage loads on every write, because its     make synth, unit_csr_a,
+   22   In the full builds an APB clear reaches the enables of the counter  Medium    The wrote stage loads on every write, because its     make synth, unit_csr_a,
         drain's wrote stage, and the drain head's segment compare fans out            forward flags already leave out a cleared write, and  top_counter_saturation
         to the muxes of every queue, both near zero slack                             the head is a one-hot register per queue
-   24   The reset input is a false path in synthesis, so a release that     Medium    The reset input is timed with the data inputs'        make synth, make pnr
+   23   The reset input is a false path in synthesis, so a release that     Medium    The reset input is timed with the data inputs'        make synth, make pnr
         reaches some flops a cycle late would let a port accept a transfer            budget in synthesis, and in layout from global
         while the logic behind it is still in reset                                   placement on
    ===  ==================================================================  ========  ====================================================  ==============================

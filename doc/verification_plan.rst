@@ -487,25 +487,20 @@ runner (``vl_`` runs).
    Resets of one cycle            8 resets a run, 2,155 (A) and 1,563 (B) packets admitted,   top_reset_one_cycle,
                                   every one checked by the model, buffer empty after the      top_b_reset_one_cycle
                                   drain
-   New tests under Verilator      The build B lines of the three tests above pass. The        vl_top_b_calendar_slotless,
-                                  build A lines have not been run under Verilator, because    vl_top_b_small_quanta_wait,
-                                  their build did not finish within the runner's limit        vl_top_b_reset_one_cycle
+   New tests under Verilator      The lines of the coverage leg pass: 8 resets a run with     vl_top_reset_one_cycle,
+                                  2,290 (A) and 1,164 (B) packets admitted, port 3 held 38    vl_top_b_reset_one_cycle,
+                                  packets while slotless (A), and the single cell left 63     vl_top_calendar_slotless,
+                                  cycles after the long packet (B)                            vl_top_b_small_quanta_wait
    Appends against the model      37,315 packets, every one appended as the model listed it   The multicast tests, and
                                                                                               top_mc_random on seeds 3 to 8
                                                                                               and 4 to 6 (build B)
-   Strict priority of network     Build A: 50 network-control and 46 DRR starts in 60,000     top_nc_strict,
-   control                        cycles, up to 8 DRR starts behind a control packet's last   top_b_nc_strict
-                                  grant and 43 packets over the bound of 2. Build B: 239
-                                  and 234, up to 8 (9 under Verilator), 231 over. Both fail
-                                  (known issues), and
-                                  the model's check of the rule also fails top_random_1,
-                                  top_random_init, top_mc_random_1 and top_mc_random_2 on
-                                  DRR picks while a network-control packet waited (during
-                                  the walk of a multi-cell one where traced)
-   Five adjacent calendar slots   Build A: port 0 took 0.1740 of 4,000 starts against         top_calendar_adjacent5,
-                                  0.2083, the others 0.0432 to 0.0435 (1/24) and 0.0870       top_b_calendar_adjacent5
-                                  (2/24). Fails (known issue). Build B: every port 0.2500,
-                                  also under Verilator
+   Strict priority of network     Build A: 95 network-control and 1 DRR start in 60,000       top_nc_strict,
+   control                        cycles, at 0.9992 of line rate, none behind the bound of    top_b_nc_strict
+                                  2. Build B: 472 and 1. The model's check of the rule
+                                  passes in every test
+   Five adjacent calendar slots   Build A: port 0 took 0.2082 of 4,000 starts against         top_calendar_adjacent5,
+                                  0.2083, the others within 0.01 of 1/24 and 2/24. Build B:   top_b_calendar_adjacent5
+                                  every port 0.2500, also under Verilator
    Jumbo frames at full rate      Build A: 0.9989 cells granted and 0.9989 dequeued per       top_full_rate_jumbo,
                                   cycle, 101 cells held from 6,000 cycles on. Build B: the    top_b_full_rate_jumbo
                                   cells held still grew by 46 in 1,000 cycles at 60,000
