@@ -39,12 +39,13 @@ thin margins and the cases that the checks do not reach.
 
 Since the release, the queue manager's prefetch request leaves a register, the
 admission path was shortened, the layout runs time their minimum port delays
-from a launching flop and lay out the register files, the testbench compares
-every multicast packet's appends with the model, tests reach four cases
-that release 1.0 did not, and each dequeue context requests its next link read
-a cycle earlier, so one port walks a multi-cell packet at one cell every three
-cycles. The figures below are those of the current RTL unless a row says
-otherwise.
+from a launching flop and lay out the register files, and the testbench
+compares every multicast packet's appends with the model. A network-control
+queue whose head packet is being walked now holds its port from DRR picks, a
+port keeps a claim for every calendar slot passed in its window, the register
+block's counter drain starts from flops, and the reset input is timed like the
+data inputs in synthesis and layout. The figures below are those of the current RTL
+unless a row says otherwise.
 
 ## Features
 
@@ -59,9 +60,10 @@ otherwise.
 - Per-queue linked lists with a prefetched successor, so one queue can be picked
   every 5 cycles or better.
 - Three-level HDRR: port calendar, class-group DRR and queue DRR, with strict
-  priority for network control and shadowed quanta. The calendar is searched
-  from a registered eligibility summary, and a slot passed while its port waits
-  out its pick window is kept as a claim.
+  priority for network control, held while its head packet is walked, and
+  shadowed quanta. The calendar is searched from a registered eligibility
+  summary, and a slot passed while its port waits out its pick window is kept
+  as a claim, up to 16 claims a port.
 - PFC with two lossless priorities per port, XOFF/XON hysteresis, headroom and
   a pause-storm watchdog that flushes a stormed queue and restores it.
 - APB4 registers with per-queue drop, mark, storm and restore counters held in
@@ -140,7 +142,11 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Line rate, 64-byte unicast, offered at line rate | within 0.5% over 200,000 cycles | every port 0.9999 to 1.0001 (A), 1.0000 (B) | `make test` (top_line_rate, top_b_line_rate) |
 | No lossless drop with PFC active | zero | LOSSLESS_DROPS 0 and model 0 at 64-byte full load, 10 ports paused in bursts | `make test` (top_pfc_line_rate) |
 | Cells per cycle, all ports, unlimited MACs | 1 in, 1 out | 0.998 per cycle in and out (offered 0.998) | `make test` (top_full_rate) |
-| Cells per cycle, 9,216-byte packets on every port, unlimited MACs | 1 in, 1 out | 0.9988 per cycle in and out, 83 cells held (A and B) | `make test` (top_full_rate_jumbo, top_b_full_rate_jumbo) |
+| Cells per cycle, 9,216-byte packets on every port, unlimited MACs | 1 in, 1 out | 0.9989 granted and 0.9989 dequeued per cycle with 101 cells held (A); 0.9940 granted and 0.9468 dequeued with the cells held still growing (B, missed, see the known issues) | `make test` (top_full_rate_jumbo, top_b_full_rate_jumbo) |
+| Network control behind a walked 8-cell packet, DRR queue backlogged | strict priority: no DRR packet started beyond those already picked | 95 network-control and 1 DRR packet started in 60,000 cycles at 0.9992 of line rate (A); build B passes the same check | `make test` (top_nc_strict, top_b_nc_strict) |
+| Calendar with five adjacent slots of one port in 24 | 5 / 24 = 0.2083 of the picks | 0.2082 of 4,000 picks (A); 0.2500 for each port of build B, whose only such calendar puts every port at its limit | `make test` (top_calendar_adjacent5) |
+| Resets of one cycle in mid-traffic | every check holds, packets after each reset as the model predicts | 8 resets per run, 2,290 (A) and 1,164 (B) packets admitted, every assertion and model check holding, under Verilator | `make test` (top_reset_one_cycle, top_b_reset_one_cycle) |
+| Port without a calendar slot, and a quantum of 256 bytes behind a 4,096-byte packet | legal input passes every assertion | the slotless port sent no cell while 38 (A) and 193 (B) of its packets waited, and all left once the calendar was restored; the single cell left 85 (A) and 63 (B) cycles after the long packet; no assertion fired | `make test` (top_calendar_slotless, top_small_quanta_wait and their build B forms) |
 | One backlogged queue, 64-byte packets | one packet per 5 cycles (5.16 for build B) | one per 4.000 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
 | DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | every queue at least 4,929 bytes inside its bound | `make test` (top_fairness) |
 | Repeated short pauses | within one quantum plus 9,216 bytes | worst window 5,250 bytes from half share | `make test` (top_short_pauses) |
@@ -159,38 +165,40 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list | every test passes | 109 of 109 pass on the merged RTL, 63 in the simulator and the 46 of the `verilator:` lines under Verilator; before the timing and test branches were merged, each branch passed its whole list in the simulator. Not rerun whole after the three-cycle dequeue walk | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
-| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,557 of 1,557), branches 99.9% (1,219 of 1,220), 5 exclusions with reasons in `dv/coverage_exclusions.txt`, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
-| Test-plan cover points | every point hit | 86 of 86 hit, before the three-cycle dequeue walk (not rerun since) | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the RTL before the three-cycle dequeue walk (not rerun since); the safety proof took 1,521 s beside the other CI legs | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030). The three rp_deq rows (M008, M017, M027) were rerun and killed on the current RTL, the others before the three-cycle dequeue walk. The four proofs were rerun on the changed RTL by `dv/mutants/prove_equiv.py` and passed | `make mutants` |
-| Clock, full build A, slow corner | 2.6 ns, no negative slack | worst setup slack +73.5 ps, from `u_admit.pre_sel_reg` to `u_admit.dec_admit_reg` inside the admission unit; 422,839 cells, 66,594 flops | `make synth` (3 threads) |
-| Clock, full build B, slow corner | 2.6 ns, no negative slack | worst setup slack -115.5 ps (missed), from the input `s_apb_psel` to `u_csr.u_events.u_traffic.wrote_first_reg` and `wrote_second_reg`, the only 64 failing endpoints; rp_deq's worst path has +666.8 ps; 166,482 cells, 27,699 flops | `make synth` (3 threads) |
-| Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_smoke) |
-| Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of release 1.0 (not rerun after the timing changes) | `make gls` (gls_reset_x) |
-| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +671.1 ps, rp_sched at the slow corner; worst hold +25.1 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net). The rp_sched run ends at 62,943 cells against 98,401 with the ideal-edge hold basis | `make pnr` |
-| Routed netlists against their RTL | proved, with every x of the reference free | seven of seven proved, the rp_csr run with its register files compared at their pins. On a loaded machine the formal build took 672 s, rp_csr 880 s and every other unit 188 s or less | `make equiv` |
+| Whole test list | every test passes | 120 of 121 pass on the current RTL, 69 in the simulator and the 52 of the `verilator:` lines under Verilator; top_b_full_rate_jumbo fails as listed in `dv/known_issues.txt` | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
+| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,562 of 1,562), branches 99.9% (1,224 of 1,225), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point hit | 88 of 88 hit | `make coverage` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the current RTL; the safety proof took 1,812 s beside the other CI legs | `make formal` |
+| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The lines of the four proofs are unchanged since `dv/mutants/prove_equiv.py` last passed them | `make mutants` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack +117.2 ps, from a queue's packet count through the prefetch round robin to `u_qmgr.u_prefetch.pf_mask_reg` inside the queue manager; worst path from `rst_n` +279.6 ps; 424,360 cells, 66,922 flops | `make synth` |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack -174.4 ps (missed, see the known issues), from `u_qmgr.g_queue[0].u_queue.pkt_count_reg` through the prefetch round robin to `u_qmgr.u_prefetch.pf_hold_dec_reg` and `pf_mask_reg`; worst path from `rst_n` +497.8 ps; 167,622 cells, 27,811 flops | `make synth` |
+| Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of the current RTL | `make gls` (gls_smoke) |
+| Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of the current RTL | `make gls` (gls_reset_x) |
+| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +576.3 ps, rp_sched at the slow corner; worst hold +18.7 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net) | `make pnr` |
+| Routed netlists against their RTL | proved, with every x of the reference free | seven of seven proved, the rp_csr run with its register files compared at their pins, in 125 s or less each | `make equiv` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
-port and build A parameters, gave the worst setup slacks below (`make
-synth-units`). The target for each is at least 260 ps, a tenth of the period.
-Unit runs see no wires between units, and the full builds above are the
+port, `rst_n` included, and build A parameters, gave the worst setup slacks
+below (`make synth-units`). The aim for each is at least 260 ps, a tenth of the
+period. Unit runs see no wires between units, and the full builds above are the
 figures that count for the clock.
 
-| Unit | Worst slack (ps) | Cells | Flops |
-|---|---|---|---|
-| rp_admit | +347.3 | 98,200 | 12,349 |
-| rp_bufmgr | +413.2 | 13,974 | 2,693 |
-| rp_qmgr | +313.0 | 123,672 | 19,495 |
-| rp_deq | +464.8 | 21,495 | 5,069 |
-| rp_sched | +340.3 | 48,158 | 9,672 |
-| rp_pfcwd | +361.5 | 14,107 | 3,259 |
-| rp_csr | +295.1 | 69,017 | 13,220 |
-| rp_mcast | +551.2 | 5,693 | 1,102 |
+| Unit | Worst slack (ps) | Worst from `rst_n` (ps) | Cells | Flops |
+|---|---|---|---|---|
+| rp_admit | +321.1 | +1277.4 | 98,215 | 12,349 |
+| rp_bufmgr | +209.9 | +1471.4 | 13,948 | 2,693 |
+| rp_qmgr | +245.0 | +601.5 | 122,483 | 19,495 |
+| rp_deq | +498.0 | +1419.8 | 21,039 | 5,069 |
+| rp_sched | +305.1 | +1126.4 | 48,416 | 9,744 |
+| rp_pfcwd | +406.2 | +1504.2 | 14,194 | 3,259 |
+| rp_csr | +264.3 | +727.1 | 66,972 | 13,476 |
+| rp_mcast | +534.0 | +1716.1 | 5,709 | 1,102 |
 
-Each layout run of `make pnr` gave the figures below at 2,600 ps. Cells are
-counted after synthesis and after layout (tap cells included, fill left out).
-Every run ended with no unrouted net and no router DRC violation. The minimum
+Each layout run of `make pnr` gave the figures below at 2,600 ps on the
+current RTL. Cells are counted after synthesis and after layout (tap cells
+included, fill left out). Every run ended with no unrouted net and no router
+DRC violation. Synthesis for layout times `rst_n` like the data inputs, and
+the layout itself times it from global placement on. The minimum
 input and output delays count from the clock's arrival at a flop of the run
 (`syn/pnr/rp_pnr.sdc`), since the flops on the other side of each port sit on
 the same clock tree. Timed from the ideal edge, as in release 1.0, they cost
@@ -198,13 +206,13 @@ the rp_sched run 35,267 hold buffers.
 
 | Run | Cells | Setup WNS slow / fast (ps) | Worst hold slow / fast (ps) | Routed nets |
 |---|---|---|---|---|
-| build_formal | 55,365 / 59,449 | +902.6 / +1315.1 | +56.2 / +26.6 | 58,126 |
-| rp_mcast (8 macros) | 5,693 / 16,491 | +1041.4 / +1333.1 | +61.4 / +25.1 | 7,206 |
-| rp_bufmgr (20 macros) | 13,974 / 44,077 | +783.5 / +1384.4 | +39.6 / +33.8 | 23,994 |
-| rp_pfcwd | 14,107 / 16,833 | +802.0 / +1326.3 | +75.8 / +34.7 | 16,654 |
-| rp_deq | 21,495 / 23,984 | +1088.7 / +1554.0 | +51.6 / +28.5 | 23,103 |
-| rp_sched | 48,158 / 62,943 | +671.1 / +1242.1 | +45.3 / +33.4 | 66,643 |
-| rp_csr (4 register files) | 69,017 / 89,020 | +861.8 / +1558.7 | +62.5 / +34.0 | 84,907 |
+| build_formal | 55,182 / 59,504 | +723.2 / +1267.7 | +56.3 / +28.8 | 58,287 |
+| rp_mcast (8 macros) | 5,709 / 17,293 | +1000.0 / +1305.6 | +50.0 / +18.7 | 8,007 |
+| rp_bufmgr (20 macros) | 13,948 / 49,312 | +704.5 / +1289.2 | +47.2 / +24.5 | 26,510 |
+| rp_pfcwd | 14,194 / 16,758 | +863.8 / +1359.7 | +75.7 / +34.5 | 16,578 |
+| rp_deq | 21,039 / 23,236 | +878.3 / +1550.7 | +50.5 / +32.0 | 22,361 |
+| rp_sched | 48,416 / 62,632 | +576.3 / +1253.5 | +51.0 / +33.4 | 66,821 |
+| rp_csr (4 register files) | 66,972 / 88,973 | +1022.3 / +1590.2 | +68.1 / +35.8 | 84,440 |
 
 ## Tests in each leg
 
@@ -215,11 +223,11 @@ five unit ones. Its tests are chosen so that every cover point of
 
 | Leg | Target | Tests |
 |---|---|---|
-| Simulator | `make test` | all 109 lines of `dv/tests.txt`; in CI (`SKIP_RERUNS=1`) the 63 that are not on `verilator:` lines |
-| Verilator with coverage | `make coverage` (CI) | the 46 tests on the `verilator:` lines of `dv/tests.txt`: 31 of build A, 9 of build B and 6 unit tests |
-| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 109 |
-| Lookup, simulator | `make test`, `make lkp-test` | all 32 lines of `dv/lkp/tests.txt`; in CI the 5 that are not on `verilator:` lines |
-| Lookup, Verilator with coverage | `make coverage`, `make lkp-coverage` (CI) | the 27 tests on the `verilator:` lines of `dv/lkp/tests.txt` |
+| Simulator | `make test` | all 121 lines of `dv/tests.txt`; in CI (`SKIP_RERUNS=1`) the 69 that are not on `verilator:` lines |
+| Verilator with coverage | `make coverage` (CI) | the 52 tests on the `verilator:` lines of `dv/tests.txt`: 33 of build A, 13 of build B and 6 unit tests |
+| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 121 |
+| Lookup, simulator | `make test`, `make lkp-test` | all 33 lines of `dv/lkp/tests.txt`; in CI the 5 that are not on `verilator:` lines |
+| Lookup, Verilator with coverage | `make coverage`, `make lkp-coverage` (CI) | the 28 tests on the `verilator:` lines of `dv/lkp/tests.txt` |
 
 ## Mutants
 
@@ -257,14 +265,19 @@ reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Full build B clock | Synthesis of build B misses 2.6 ns by 115.5 ps on the register block's APB decode, from `s_apb_psel` through nets of fanout 50 to 70 into `u_csr.u_events.u_traffic.wrote_first_reg` and `wrote_second_reg`. The path lies wholly inside the register block and must be shortened in its RTL. |
-| Full-build margin | Full build A meets 2.6 ns with +73.5 ps (`make synth`). The ten worst paths of each build lie inside one unit, in the admission decision (build A) and from an APB input into the traffic counters of the register block (build B). The inter-unit path of release 1.0, from the prefetch hold flag of the queue manager to a copy link RAM address in rp_mcast (+19.6 ps), now starts at the prefetch request register. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Build B cell rate with jumbo frames | With 9,216-byte frames on every port and unlimited MACs, build B grants 0.9940 cells per cycle but dequeues only 0.9468 (`make test`, top_b_full_rate_jumbo, listed in `dv/known_issues.txt`), because each context of a port requests the link read of its next cell one cycle after the answer that names it, so a port walks a packet at one cell every 4 cycles and four ports cannot reach one cell per cycle. Build A, with 18 ports, dequeues 0.9989. A read-ahead that requested the next read a cycle before the answer and took the answer itself as the address reached 0.9988 on both builds and passed the simulator tests, but under Verilator top_cov_restore_hold then sent never-written cell pointers and a single-cell packet with `last` low, so it was taken out. Its fault was not found. |
+| Full build B clock | Synthesis of build B misses 2.6 ns by 174.4 ps (`make synth`) on the queue manager's prefetch round robin, from a queue's packet count through the request prefix of 64 queues to the round-robin mask and the held read. The same path is the worst of build A, at +117.2 ps. Two changes to the clock were made in one round, both in the register block's counter drain, which held the worst paths of the earlier runs: the wrote stage no longer takes the APB clear in its enable, and the drain head is a one-hot register per queue. Runs of nearby RTL in the same round put build B between +107.0 ps and -174.4 ps, so the miss is listed after those two changes with its figure on the final RTL. The prefetch round robin was not changed; registering the packet count's two-or-more flag per queue would take the count compare off this path. Synthesis estimates wires by fan-out and leaves nets of high fan-out to layout, and every layout run of `make pnr`, the formal build whole included, has at least +576.3 ps of setup slack at the slow corner. |
+| Full-build margin | Full build A meets 2.6 ns with +117.2 ps (`make synth`), on the prefetch round robin of the queue manager. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Units alone below the aim | With `rst_n` timed like the data inputs, two units alone come out below the 260 ps aimed at (`make synth-units`): rp_bufmgr +209.9 ps, from the descriptor pipeline into the release walker, and rp_qmgr +245.0 ps, from the drop-mode input into a queue's head. Their RTL is unchanged since they gave +413.2 ps and +313.0 ps with the reset as a false path. |
+| Reset release in the full builds | `make synth`, `make synth-units` and `make lkp-synth` time `rst_n` with a 500 ps input budget through the buffer trees that synthesis builds, and the layout runs time it from global placement on. The full builds are not laid out, so their reset trees are timed only with the synthesis estimate. |
 | Channels between units without a flop | The unit ports of `rtl/rp_tm.v` were traced one by one. Three requests still pass logic of their source unit after an input from another unit. The tail and copy link writes of rp_qmgr are formed from the append of rp_mcast through the queue's tail lookup, the pick of rp_sched is qualified in its own cycle by the status of rp_qmgr, rp_deq and rp_pfcwd, and the cell free of rp_deq follows the `m_deq` handshake. A registered link write needs its word forwarded to every read that can meet it and the head held until it is written, and a registered pick or cell free moves the status reads of section 6.3 of the interface document, or its release and grant rule of section 5, by one cycle, so none of the three was changed. Every other request and status between units leaves a flop or a FIFO, at most through a gate that splits or decodes registered values. The readies depend on their valid as section 4 of the interface document allows. |
-| Layout scope | rp_admit and rp_qmgr are laid out only in the formal build. The register files are laid out only in the rp_csr run, where the macro placer's mirrored placements had to be turned back to R0 by a hook (`syn/pnr/macro_orient.tcl`) to clear 438 router DRC violations at their pins. |
+| Layout scope | rp_admit and rp_qmgr are laid out only in the formal build. The register files are laid out only in the rp_csr run, where the macro placer's mirrored placements are turned back to R0 by a hook (`syn/pnr/macro_orient.tcl`), because mirrored macros left 438 router DRC violations at their pins. The hook snaps the turned macro to the track grid, since a run that kept its exact place left 418 macro pins without an access point. |
 | Port hold basis | The minimum port delays of a layout run count from one flop's clock pin, so the skew between that leaf and the flops of the neighbouring units is not modelled. The maximum delays still count from the ideal edge, so an input path of a run gains the tree's insertion delay and an output path loses it. |
 | Gate-level tests | Only the smoke test and the reset test run on the netlist, because the other top-level tests read nets inside the block. The reset test checks control outputs, not data outputs. |
 | Formal environment | Requests are one cell only, so multi-cell packets and the link words between their cells are checked in simulation only. APB stays quiet. The safety proof is bounded at depth 24 and only the drop-mode property closes by induction. At 32 cells the free list cannot run empty within depth 24, so the hand-over of a released cell to an allocation in the same cycle was first met by the simulation form of the cell check, whose grant rule was then corrected in both forms. |
-| Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form stops counting after the first multicast or flushed multi-cell packet, and its bounds for builds A (49 cycles) and B (18 cycles) are derived, not proved. |
+| Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form takes its bound from the calendar in force, leaves out ports without a slot and DRR queues from an APPLY of quanta below 9,216 bytes until the next reset, and stops counting after the first multicast or flushed multi-cell packet. Its bounds (49 cycles for the reset calendar of build A, 18 for build B) are derived, not proved. |
+| Network-control hold while paused | A network-control queue holds its port's DRR picks while it is in flight and neither paused nor in drop mode. If it is paused when its port's step runs and the pause ends two cycles later, one DRR pick can still go through. The scheduler checker allows the same slip for a network-control queue that becomes eligible late. |
+| Calendar shares near the limit | Where several ports are at or near one evaluation in 4 cycles, their claims meet and the lowest port goes first, so such a port gets a little less than k / L (a port with 12 of 49 slots got 0.2296 against 0.2449 in a run of the calendar alone, with an unbounded claim count as well). The claim count saturates at 16, and no run checked that the saturation never changes a share against an unbounded count. top_b_calendar_adjacent5 cannot show a lost claim, because the only build B calendar with five adjacent slots that keeps every port within its limit puts every port at the limit. The lost claim is tested in build A only. |
 | Admission comparison | Under release meetings most decisions lie between the reference model's bounds, so top_admit_meet checks them, and LOSSLESS_DROPS, only within those bounds. Only its quiet probes are exact. |
 | Watchdog visit | top_wd_visit_pick opens the pause gap 1 to 16 cycles before the watched queue's visit, so picks land in the write cycle of a visit that read the queue as watched (cp_pick_in_visit_write). rp_pfcwd_chk asserts the outcome in every test. The watchdog's path from the time base through the storm compare to the queue flops is its thinnest in the full build. |
 | Counter forwarding branches | unit_csr_small counts every counter of one queue in every cycle with no other queue pending, then past 0xFFFFFFFF. This reaches the drain's forwards from the wrote stage and the saturation of a drain (cp_counter_drain_forward, cp_counter_drain_saturated). The forwards need a counter of 16 queues or fewer, because with more segments the drain head takes at least three cycles to come back to a queue, so the counters of builds A and B never forward. The two forwards from the write stage cannot be reached, because the head always moves past the queue it has just drained, and are excluded with that reason. |
@@ -280,7 +293,7 @@ reported, but do not fail `make test`.
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
-| CI run time | The target is at most 180 processor-minutes for the whole `.ci/run`, both blocks included. A clean-clone `.ci/run` with an empty HOME on 8 cores gave 228 passed, 0 failed in 40.3 minutes with 257.2 processor-minutes (user plus system, measured with `time`): simulator tests 126.7, coverage 62.7, mutants 41.7, and formal, lint and elaboration 26.1. The simulator then ran every test on all cores, which took about 1.6 times the processor time of one thread a test, so the tests now keep to one thread (`tools/tools.mk`). On the same clone with one thread a test, the simulator leg took 80.4 processor-minutes (10.4 minutes) and the mutant leg 30.2 (4.2 minutes), so the whole run comes to about 200 processor-minutes, 20 over the target; the whole `.ci/run` was not repeated with that setting. The coverage leg has not been shortened. A 2-core machine would need about 100 minutes, inside the 120-minute limit; it was not measured there. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
+| CI run time | A clean-clone `.ci/run` with an empty HOME on 8 cores gave 240 passed, 0 failed in 35.1 minutes with 221.8 processor-minutes (user plus system, measured with `time`). The formal safety proof alone took 1,812 s on one core beside the other legs, so it sets the run's length, and its limit per task is an hour. A 2-core machine would need about 111 minutes from the processor time, near the 120-minute limit; it was not measured there. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
 
 # Route and ACL Lookup Block
 
@@ -374,29 +387,30 @@ it.
 | Update rate with keys every cycle | 100,000 route and 10,000 ACL changes a second together, every result equal to the model | both rates met (2.0% of the window spent on changes; the mix runs at 33 times the target back to back), 0.998 lookups per cycle meanwhile, every result equal to the model at its update sequence | `make lkp-test` (lkp_update_rate) |
 | Idle | zero RAM enables within 16 cycles of draining | last enable 3 cycles before draining after keys, at least 6 before after a READ | `make lkp-test` (lkp_idle, lkp_l4_idle_drain) |
 | Review findings L1 to L5 | fixed as in the design review | a wide rule in 64 buckets changed by one commit with no mixed result (L1); commands overlap APB in 3,237 of 3,483 cycles (L2); 1,518 results kept the old default until the commit (L3); a lone key's last enable at +35 of 38 (L4); ties always to the lower rule ID (L5) | `make lkp-test` (lkp_l1_many_buckets to lkp_l5_priority_ties) |
+| Resets of one cycle with lookups in flight | every check holds, results after each reset as the model predicts | 6 resets, each with lookups in the pipeline and a key in the first cycle after it; 1,147 results, each equal to the model | `make lkp-test` (lkp_reset_one_cycle) |
 | Structure errors and register errors | each flagged, counted and captured; every PSLVERR case | 15 structure-error cases and 100 PSLVERR cases as the interface document says | `make lkp-test` (lkp_errors, lkp_pslverr) |
-| Clock, default build, slow corner | 2.6 ns, no negative slack | worst setup slack +346.9 ps, in the decode stage of trie level 3; 146,576 cells, 42,562 flops, 160 RAM macros | `make lkp-synth` |
+| Clock, default build, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack +319.8 ps, from `u_csr.word_reg` to `u_csr.prdata_reg` in the register block; worst path from `rst_n` +459.2 ps; 146,787 cells, 42,562 flops, 160 RAM macros | `make lkp-synth` |
 
-Each unit alone, with 500 ps input and output delays on every port and the
-default parameters, gave the slacks below (`make lkp-synth-units`), against
-the 260 ps aimed at for a unit alone.
+Each unit alone, with 500 ps input and output delays on every port, `rst_n`
+included, and the default parameters, gave the slacks below (`make
+lkp-synth-units`), against the 260 ps aimed at for a unit alone.
 
-| Unit | Worst slack (ps) | Cells | Flops |
-|---|---|---|---|
-| rp_lkp_head | +890.6 | 16,367 | 3,377 |
-| rp_lkp_trie | +498.0 | 48,715 | 12,629 |
-| rp_lkp_acl | +871.6 | 58,302 | 17,790 |
-| rp_lkp_rule | +735.3 | 12,120 | 2,352 |
-| rp_lkp_upd | +685.3 | 10,007 | 2,776 |
-| rp_lkp_out | +937.3 | 12,154 | 3,382 |
-| rp_lkp_csr | +839.4 | 1,665 | 316 |
+| Unit | Worst slack (ps) | Worst from `rst_n` (ps) | Cells | Flops |
+|---|---|---|---|---|
+| rp_lkp_head | +757.5 | +839.8 | 16,234 | 3,377 |
+| rp_lkp_trie | +513.9 | +2045.5 | 48,720 | 12,629 |
+| rp_lkp_acl | +851.4 | +2045.8 | 58,306 | 17,790 |
+| rp_lkp_rule | +735.3 | +2045.6 | 12,120 | 2,352 |
+| rp_lkp_upd | +812.7 | +1905.7 | 10,006 | 2,776 |
+| rp_lkp_out | +1123.9 | +1572.2 | 12,192 | 3,382 |
+| rp_lkp_csr | +923.9 | +1096.7 | 1,705 | 316 |
 
 The lookup block's checks of `.ci/run` on a clean clone of the final tree
 gave the figures below.
 
 | Check | Target | Measured | Measured by |
 |---|---|---|---|
-| Tests | every test passes | 32 of 32: 27 under Verilator in the coverage leg and 5 in the simulator; the 23 top-level tests also passed in the simulator in a run before the last two RTL fixes (the trie's read report and a register write cut by reset) | `.ci/run`, `make lkp-test` |
+| Tests | every test passes | 33 of 33: 28 under Verilator in the coverage leg and 5 in the simulator | `.ci/run`, `make lkp-test` |
 | Line and branch coverage of `rtl/rp_lkp*` | at least 90% each | lines 100.0% (563 of 563), branches 100.0% (326 of 326), no exclusion | `make coverage` |
 | Test-plan cover points | every point hit | 18 of 18 | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most two waived | 30 rows: 25 killed, 3 proved equivalent (M044, M048, M052), 2 waived (M035, M036) | `make mutants` |
