@@ -77,6 +77,18 @@ function [NUM_QUEUES-1:0] or_below;
   end
 endfunction
 
+// the same prefix over two request vectors side by side
+function [2*NUM_QUEUES-1:0] or_below_pair;
+  input [2*NUM_QUEUES-1:0] bits;
+  integer span;
+  begin
+    or_below_pair = bits << 1;
+    for (span = 1; span < 2 * NUM_QUEUES; span = span * 2) begin
+      or_below_pair = or_below_pair | (or_below_pair << span);
+    end
+  end
+endfunction
+
 function [NUM_QUEUES-1:0] first_set;
   input [NUM_QUEUES-1:0] bits;
   begin

@@ -92,62 +92,85 @@ module rp_qmgr_prefetch #(
   // is presented from there, so the link and copy link RAM ports of the other
   // units see no arbiter logic. The register takes a new pick in the cycle
   // its request is taken, which keeps one request per cycle.
-  reg                   pf_hold_valid_reg;
-  reg  [      GQ_W-1:0] pf_hold_queue_reg;
-  reg  [      ID_W-1:0] pf_hold_addr_reg;
-  reg                   pf_hold_copy_reg;
-  reg  [NUM_QUEUES-1:0] pf_hold_dec_reg;
-  reg  [NUM_QUEUES-1:0] pf_mask_reg;
+  reg                      pf_hold_valid_reg;
+  reg     [      GQ_W-1:0] pf_hold_queue_reg;
+  reg     [      ID_W-1:0] pf_hold_addr_reg;
+  reg                      pf_hold_copy_reg;
+  reg     [NUM_QUEUES-1:0] pf_hold_dec_reg;
 
-  wire                  pf_any = |pf_want;
-  wire                  pf_free = ~pf_hold_valid_reg | pf_fire;
-  wire                  pf_commit = pf_free & pf_any;
+  wire                     pf_any = |pf_want;
+  wire                     pf_free = ~pf_hold_valid_reg | pf_fire;
+  wire                     pf_commit = pf_free & pf_any;
 
   // A new head whose address is known in the cycle it arrives has its read
   // loaded directly when the arbiter has none, so a queue picked back to
   // back loses no cycle to the register.
-  wire                  pf_load = pf_free & (pf_any | direct_load);
+  wire                     pf_load = pf_free & (pf_any | direct_load);
 
-  // round robin over the queues that want a read
-  // Both candidates are looked up and the pointer choice comes last, which
-  // keeps the wide OR of the masked requests off the address path.
-  wire [NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask_reg;
-  wire                  pf_use_masked = |pf_masked;
-  wire [NUM_QUEUES-1:0] pf_below_masked = or_below(pf_masked);
-  wire [NUM_QUEUES-1:0] pf_below_any = or_below(pf_want);
-  wire [NUM_QUEUES-1:0] pf_first_masked = pf_masked & ~pf_below_masked;
-  wire [NUM_QUEUES-1:0] pf_first_any = pf_want & ~pf_below_any;
-  wire [NUM_QUEUES-1:0] pf_pick = pf_use_masked ? pf_first_masked : pf_first_any;
-  wire [      GQ_W-1:0] pf_pick_queue;
+  // The round robin mask moves only when a pick is committed, which waits
+  // for the late fire strobe. To keep that strobe off the wide mask, the
+  // next mask is loaded in every cycle with a request, and one flop per port
+  // records a commit that changes the port's part of the mask. The old or
+  // new part is chosen in the next cycle, by a select of few loads.
+  reg     [NUM_QUEUES-1:0] pf_mask_reg;
+  reg     [NUM_QUEUES-1:0] pf_mask_new_reg;
+  reg     [ NUM_PORTS-1:0] pf_mask_take_reg;
+  reg     [NUM_QUEUES-1:0] pf_mask;
 
-  assign pf_pick_queue = pf_use_masked ? encode(pf_first_masked) : encode(pf_first_any);
-
-  // The bits above the first request are the prefix already formed for it,
-  // so the next mask needs no second pass over the pick.
-  wire    [NUM_QUEUES-1:0] pf_mask_next = pf_use_masked ? pf_below_masked : pf_below_any;
-
-  reg     [      ID_W-1:0] pf_masked_addr;
-  reg     [      ID_W-1:0] pf_any_addr;
-  reg                      pf_masked_copy;
-  reg                      pf_any_copy;
-
-  integer                  f;
+  integer                  m;
   always @* begin
-    pf_masked_addr = {ID_W{1'b0}};
-    pf_any_addr    = {ID_W{1'b0}};
-    pf_masked_copy = 1'b0;
-    pf_any_copy    = 1'b0;
-    for (f = 0; f < NUM_QUEUES; f = f + 1) begin
-      pf_masked_addr = pf_masked_addr |
-          (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_masked[f]}});
-      pf_any_addr = pf_any_addr | (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_first_any[f]}});
-      pf_masked_copy = pf_masked_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_masked[f]);
-      pf_any_copy = pf_any_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_first_any[f]);
+    for (m = 0; m < NUM_PORTS; m = m + 1) begin
+      pf_mask[m*QUEUES_PER_PORT+:QUEUES_PER_PORT] = pf_mask_take_reg[m] ?
+          pf_mask_new_reg[m*QUEUES_PER_PORT+:QUEUES_PER_PORT] :
+          pf_mask_reg[m*QUEUES_PER_PORT+:QUEUES_PER_PORT];
     end
   end
 
-  wire [ID_W-1:0] pf_pick_addr = pf_use_masked ? pf_masked_addr : pf_any_addr;
-  wire            pf_pick_copy = pf_use_masked ? pf_masked_copy : pf_any_copy;
+  // round robin over the queues that want a read
+  // The masked requests sit below the full set in one doubled vector, so
+  // its first request is the pick. This leaves no select between two
+  // lookups, which would fan out to every queue at the end of the prefix.
+  wire [  NUM_QUEUES-1:0] pf_masked = pf_want & pf_mask;
+  wire [2*NUM_QUEUES-1:0] pf_pair = {pf_want, pf_masked};
+  wire [2*NUM_QUEUES-1:0] pf_pair_below = or_below_pair(pf_pair);
+  wire [2*NUM_QUEUES-1:0] pf_pair_first = pf_pair & ~pf_pair_below;
+  wire [  NUM_QUEUES-1:0] pf_pick;
+  wire [        GQ_W-1:0] pf_pick_queue;
+
+  assign pf_pick = pf_pair_first[NUM_QUEUES-1:0] | pf_pair_first[2*NUM_QUEUES-1:NUM_QUEUES];
+  assign pf_pick_queue = encode(pf_pick);
+
+  // The bits above the first request are the prefix already formed for it,
+  // so the next mask needs no second pass over the pick. The lowest bit of
+  // the upper half is set when any masked request is present.
+  wire                  pf_use_masked = pf_pair_below[NUM_QUEUES];
+  wire [NUM_QUEUES-1:0] pf_mask_next;
+
+  assign pf_mask_next = pf_use_masked ? pf_pair_below[NUM_QUEUES-1:0] :
+      pf_pair_below[2*NUM_QUEUES-1:NUM_QUEUES];
+
+  reg     [NUM_PORTS-1:0] pf_mask_change;
+
+  integer                 c;
+  always @* begin
+    for (c = 0; c < NUM_PORTS; c = c + 1) begin
+      pf_mask_change[c] = |(pf_mask_next[c*QUEUES_PER_PORT+:QUEUES_PER_PORT] ^
+          pf_mask[c*QUEUES_PER_PORT+:QUEUES_PER_PORT]);
+    end
+  end
+
+  reg     [ID_W-1:0] pf_pick_addr;
+  reg                pf_pick_copy;
+
+  integer            f;
+  always @* begin
+    pf_pick_addr = {ID_W{1'b0}};
+    pf_pick_copy = 1'b0;
+    for (f = 0; f < NUM_QUEUES; f = f + 1) begin
+      pf_pick_addr = pf_pick_addr | (head_qd[f*QD_W+QD_ID_LSB+:ID_W] & {ID_W{pf_pick[f]}});
+      pf_pick_copy = pf_pick_copy | (head_qd[f*QD_W+QD_COPY_BIT] & pf_pick[f]);
+    end
+  end
 
   // ==========================================================================
   // Request
@@ -186,9 +209,19 @@ module rp_qmgr_prefetch #(
       pf_hold_copy_reg  <= pf_any ? pf_pick_copy : direct_qd[QD_COPY_BIT];
     end
 
+  // round robin mask
+  always @(posedge clk)
+    if (!rst_n) pf_mask_new_reg <= {NUM_QUEUES{1'b0}};
+    else if (pf_any) pf_mask_new_reg <= pf_mask_next;
+
+  always @(posedge clk)
+    if (!rst_n) pf_mask_take_reg <= {NUM_PORTS{1'b0}};
+    else if (pf_commit | (|pf_mask_take_reg))
+      pf_mask_take_reg <= pf_mask_change & {NUM_PORTS{pf_commit}};
+
   always @(posedge clk)
     if (!rst_n) pf_mask_reg <= {NUM_QUEUES{1'b0}};
-    else if (pf_commit) pf_mask_reg <= pf_mask_next;
+    else if (|pf_mask_take_reg) pf_mask_reg <= pf_mask;
 
   // ==========================================================================
   // Response tags

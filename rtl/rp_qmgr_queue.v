@@ -145,6 +145,7 @@ module rp_qmgr_queue #(
   reg  [     ID_W-1:0] tail_addr_reg;
   reg                  tail_copy_reg;
   reg  [    CNT_W-1:0] pkt_count_reg;
+  reg                  multi_reg;
   reg  [ QBYTES_W-1:0] byte_count_reg;
   reg  [    CNT_W-1:0] cell_count_reg;
   reg                  inflight_reg;
@@ -165,23 +166,24 @@ module rp_qmgr_queue #(
   wire                 rsp_use = rsp_hit & ~pf_discard_reg;
 
   wire                 nonzero = |pkt_count_reg;
-  wire                 multi = |pkt_count_reg[CNT_W-1:1];
-  wire                 one = nonzero & ~multi;
+  wire                 one = nonzero & ~multi_reg;
   wire                 two = (pkt_count_reg == COUNT_TWO);
-
-  // entries ahead of an append in this cycle, after the pick
-  wire                 rest_none = ~nonzero | (one & pick_hit);
-  wire                 rest_one = (one & ~pick_hit) | (two & pick_hit);
 
   // The append outcome for this queue is formed again from its own state,
   // equal to the shared decision when the append names it. This keeps the
   // wide lookup behind s_app_ready out of every queue's update.
-  wire                 app_leaving = ~app_wait & one & pick_hit;
+  wire                 app_leaving_if_pick = ~app_wait & one;
+  wire                 app_leaving = app_leaving_if_pick & pick_hit;
   wire                 app_linked_here = nonzero & ~app_leaving;
   wire                 link_ready_here = tail_copy_reg ? m_ctw_ready : m_ltw_ready;
   wire                 app_blocked = dropmode & ~app_wait;
   wire                 app_try = rst_n & s_app_valid & app_select & ~app_blocked;
-  wire                 app_hit = app_try & (~app_linked_here | link_ready_here);
+
+  // The append outcome is also formed for both values of the late pick
+  // strobe, which selects it last.
+  wire                 app_hit_pick = app_try & (~nonzero | app_leaving_if_pick | link_ready_here);
+  wire                 app_hit_stay = app_try & (~nonzero | link_ready_here);
+  wire                 app_hit = pick_hit ? app_hit_pick : app_hit_stay;
   wire                 stall_hit = app_try & app_linked_here & ~link_ready_here;
 
   wire [`RP_LEN_W-1:0] app_len = s_app_qd[QD_LEN_LSB+:`RP_LEN_W];
@@ -194,45 +196,42 @@ module rp_qmgr_queue #(
   reg  [     QD_W-1:0] head_qd_next;
   reg                  head_valid_next;
   reg                  head_en;
+  reg  [     QD_W-1:0] head_pick_qd;
+  reg                  head_pick_valid;
+  reg  [     QD_W-1:0] head_stay_qd;
+  reg                  head_stay_en;
+
+  // The update is formed for a pick and for no pick in this cycle, and the
+  // late pick strobe chooses between them last.
+  always @* begin
+    head_pick_qd    = head_qd_reg;
+    head_pick_valid = 1'b1;
+    if (rsp_use) head_pick_qd = rsp_qd;
+    else if (next_valid_reg) head_pick_qd = next_qd_reg;
+    else if (app_hit_pick & (~nonzero | one)) head_pick_qd = s_app_qd;
+    else head_pick_valid = 1'b0;
+  end
 
   always @* begin
-    head_en         = 1'b1;
-    head_qd_next    = head_qd_reg;
-    head_valid_next = head_valid_reg;
-    if (det_hit) begin
-      head_valid_next = 1'b0;
-    end else if (pick_hit) begin
-      if (rsp_use) begin
-        head_qd_next    = rsp_qd;
-        head_valid_next = 1'b1;
-      end else if (next_valid_reg) begin
-        head_qd_next    = next_qd_reg;
-        head_valid_next = 1'b1;
-      end else if (app_hit & rest_none) begin
-        head_qd_next    = s_app_qd;
-        head_valid_next = 1'b1;
-      end else begin
-        head_valid_next = 1'b0;
-      end
-    end else if (ha_hit) begin
-      head_qd_next    = ha_qd;
-      head_valid_next = 1'b1;
-    end else if (rsp_use & inflight_reg) begin
-      head_qd_next    = rsp_qd;
-      head_valid_next = 1'b1;
-    end else if (app_hit & rest_none) begin
-      head_qd_next    = s_app_qd;
-      head_valid_next = 1'b1;
-    end else begin
-      head_en = 1'b0;
-    end
+    head_stay_qd = head_qd_reg;
+    head_stay_en = 1'b1;
+    if (ha_hit) head_stay_qd = ha_qd;
+    else if (rsp_use & inflight_reg) head_stay_qd = rsp_qd;
+    else if (app_hit_stay & ~nonzero) head_stay_qd = s_app_qd;
+    else head_stay_en = 1'b0;
+  end
+
+  always @* begin
+    head_en         = det_hit | pick_hit | head_stay_en;
+    head_qd_next    = pick_hit ? head_pick_qd : head_stay_qd;
+    head_valid_next = ~det_hit & (pick_hit ? head_pick_valid : head_stay_en | head_valid_reg);
   end
 
   always @(posedge clk)
     if (!rst_n) head_valid_reg <= 1'b0;
     else if (head_en) head_valid_reg <= head_valid_next;
 
-  always @(posedge clk) if (head_en) head_qd_reg <= head_qd_next;
+  always @(posedge clk) if (head_en & ~det_hit) head_qd_reg <= head_qd_next;
 
   // ==========================================================================
   // Next
@@ -240,34 +239,26 @@ module rp_qmgr_queue #(
   // An append behind a lone entry fills the next QD directly. No prefetch
   // can return a next QD for that head, since reads are only issued with
   // two or more entries and no next QD.
-  reg [QD_W-1:0] next_qd_next;
-  reg            next_valid_next;
-  reg            next_en;
+  reg  [QD_W-1:0] next_qd_next;
+  reg             next_valid_next;
+  reg             next_en;
+  wire            next_app_pick = app_hit_pick & two;
+  wire            next_app_stay = app_hit_stay & one;
+  wire            next_rsp_stay = rsp_use & ~inflight_reg;
 
   always @* begin
-    next_en         = 1'b1;
-    next_qd_next    = next_qd_reg;
-    next_valid_next = next_valid_reg;
-    if (det_hit) begin
-      next_valid_next = 1'b0;
-    end else if (app_hit & rest_one) begin
-      next_qd_next    = s_app_qd;
-      next_valid_next = 1'b1;
-    end else if (pick_hit) begin
-      next_valid_next = 1'b0;
-    end else if (rsp_use & ~inflight_reg) begin
-      next_qd_next    = rsp_qd;
-      next_valid_next = 1'b1;
-    end else begin
-      next_en = 1'b0;
-    end
+    next_en         = det_hit | pick_hit | next_app_stay | next_rsp_stay;
+    next_qd_next    = (pick_hit ? next_app_pick : next_app_stay) ? s_app_qd : rsp_qd;
+    next_valid_next = ~det_hit & (pick_hit ? next_app_pick : 1'b1);
   end
 
   always @(posedge clk)
     if (!rst_n) next_valid_reg <= 1'b0;
     else if (next_en) next_valid_reg <= next_valid_next;
 
-  always @(posedge clk) if (next_en) next_qd_reg <= next_qd_next;
+  always @(posedge clk)
+    if (~det_hit & (pick_hit ? next_app_pick : next_app_stay | next_rsp_stay))
+      next_qd_reg <= next_qd_next;
 
   // ==========================================================================
   // Tail
@@ -313,12 +304,20 @@ module rp_qmgr_queue #(
   ) : {QBYTES_W{1'b0}});
   assign cell_count_next = det_hit ? {CNT_W{1'b0}} : app_hit ? cell_count_added : cell_count_now;
 
+  // Two or more packets is kept as a flag beside the count, because the
+  // prefetch round robin over every queue starts from it and has no time
+  // for a compare of the whole count.
+  wire multi_next = ~det_hit &
+      ((count_up & nonzero) | (count_down & multi_reg & ~two) | (count_same & multi_reg));
+
   always @(posedge clk)
     if (!rst_n) begin
       pkt_count_reg  <= {CNT_W{1'b0}};
+      multi_reg      <= 1'b0;
       byte_count_reg <= {QBYTES_W{1'b0}};
     end else if (count_en) begin
       pkt_count_reg  <= pkt_count_next;
+      multi_reg      <= multi_next;
       byte_count_reg <= byte_count_next;
     end
 
@@ -338,7 +337,7 @@ module rp_qmgr_queue #(
     inflight_en   = 1'b1;
     inflight_next = inflight_reg;
     if (det_hit) inflight_next = 1'b0;
-    else if (pick_hit) inflight_next = multi & ~next_valid_reg & ~rsp_use;
+    else if (pick_hit) inflight_next = multi_reg & ~next_valid_reg & ~rsp_use;
     else if (ha_hit | (rsp_use & inflight_reg)) inflight_next = 1'b0;
     else inflight_en = 1'b0;
   end
@@ -358,7 +357,7 @@ module rp_qmgr_queue #(
       pf_discard_reg <= (pf_discard_reg & ~rsp_hit) | (pick_hit & own_unsafe);
     end
 
-  assign pf_want = head_valid_reg & head_short & multi & ~next_valid_reg & ~pf_pending_reg &
+  assign pf_want = head_valid_reg & head_short & multi_reg & ~next_valid_reg & ~pf_pending_reg &
       ~pf_hold & ~flush_pending_reg;
 
   // Direct reads of a new head
@@ -368,9 +367,9 @@ module rp_qmgr_queue #(
   wire [`RP_LEN_W-1:0] next_len = next_qd_reg[QD_LEN_LSB+:`RP_LEN_W];
   wire next_short = next_qd_reg[QD_COPY_BIT] | (next_len <= ONE_CELL_LEN);
 
-  assign pf_next_ok = next_valid_reg & next_short & multi & ~two & ~pf_pending_reg & ~pf_hold &
+  assign pf_next_ok = next_valid_reg & next_short & multi_reg & ~two & ~pf_pending_reg & ~pf_hold &
       ~flush_pending_reg;
-  assign pf_arrive_ok = inflight_reg & multi & ~next_valid_reg & ~pf_hold & ~flush_pending_reg;
+  assign pf_arrive_ok = inflight_reg & multi_reg & ~next_valid_reg & ~pf_hold & ~flush_pending_reg;
 
   // ==========================================================================
   // Flush
@@ -400,7 +399,7 @@ module rp_qmgr_queue #(
   // ==========================================================================
   // While an append waits for its link write, the entry it links to must
   // not be picked, or the write could land after that cell is freed.
-  wire nonempty_next = ~det_hit & (count_up | (count_down & multi) | (count_same & nonzero));
+  wire nonempty_next = ~det_hit & (count_up | (count_down & multi_reg) | (count_same & nonzero));
   wire single_next = ~det_hit & ((count_up & ~nonzero) | (count_down & two) | (count_same & one));
   wire hold_for_link = stall_hit & single_next;
   wire status_en = head_en | count_en | flush_en | stall_hit;
@@ -428,7 +427,7 @@ module rp_qmgr_queue #(
   assign cell_count      = cell_count_now;
   assign count_nonzero   = nonzero;
   assign count_one       = one;
-  assign count_multi     = multi;
+  assign count_multi     = multi_reg;
   assign pf_pending      = pf_pending_reg;
   assign pf_discard      = pf_discard_reg;
   assign status_head     = status_head_reg;

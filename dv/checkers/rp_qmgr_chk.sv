@@ -57,6 +57,7 @@ module rp_qmgr_chk #(
     pf_pending,
     pf_discard,
     pkt_count,
+    count_multi,
     cell_count,
     byte_count,
     rsp_tag_valid_reg,
@@ -129,6 +130,7 @@ module rp_qmgr_chk #(
   input logic [NUM_QUEUES-1:0]                 pf_pending;
   input logic [NUM_QUEUES-1:0]                 pf_discard;
   input logic [NUM_QUEUES*CNT_W-1:0]           pkt_count;
+  input logic [NUM_QUEUES-1:0]                 count_multi;
   input logic [NUM_QUEUES*CNT_W-1:0]           cell_count;
   input logic [NUM_QUEUES*QBYTES_W-1:0]        byte_count;
   input logic [RSP_LAT-1:0]                    rsp_tag_valid_reg;
@@ -281,6 +283,10 @@ module rp_qmgr_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (packets == 0) == (cells == 0) && (packets == 0) == (bytes == 0))
       else $error("queue %0d counts disagree on emptiness", q);
+
+      a_multi_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) count_multi[q] == (packets >= 2))
+      else $error("queue %0d two-packet flag is %0b with %0d packets", q, count_multi[q], packets);
 
       a_count_bounds :
       assert property (@(posedge clk) disable iff (!rst_n)
