@@ -70,6 +70,13 @@ run_setup = case $(1) in \
 check = if $(3) > $(2) 2>&1; then echo "PASS  $(1)"; \
         else echo "FAIL  $(1)  $(2)"; status=1; fi
 
+# Slack of one synthesis run: fails when its summary shows a negative worst
+# setup or reset slack, or lacks either line. $(call slack_check,NAME,SUMMARY)
+slack_check = if awk '/^worst (setup|reset) slack/ { seen[$$2]++; \
+                if ($$NF !~ /^-?[0-9]+(\.[0-9]+)?$$/ || $$NF < 0) bad = 1 } \
+                END { exit bad || seen["setup"] != 1 || seen["reset"] != 1 }' $(2) > /dev/null 2>&1; \
+              then echo "PASS  $(1)"; else echo "FAIL  $(1)  $(2)"; status=1; fi
+
 .PHONY: lkp-lint lkp-test lkp-coverage lkp-capacity lkp-test-verilator lkp-elab lkp-synth lkp-synth-units
 .PHONY: lint format-check format test test-verilator coverage mutants tb-verilator formal elab synth \
         synth-units pnr equiv gls check-tools clean
@@ -189,10 +196,11 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
 	@status=0; \
 	for build in build_a build_b; do \
-	  mkdir -p $(BUILD_DIR)/synth/$$build; \
+	  mkdir -p $(BUILD_DIR)/synth/$$build; rm -f $(BUILD_DIR)/synth/$$build/summary.txt; \
 	  $(call check,synth $$build,$(BUILD_DIR)/synth/$$build/synth.log,\
 	    $(call synth_command,$(TOP),rtl/$$build.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$build,$(SLOW_LIBS) $(MACRO_LIBS))); \
 	  test -f $(BUILD_DIR)/synth/$$build/summary.txt && cat $(BUILD_DIR)/synth/$$build/summary.txt; \
+	  $(call slack_check,slack $$build,$(BUILD_DIR)/synth/$$build/summary.txt); \
 	done; \
 	exit $$status
 
@@ -204,10 +212,11 @@ synth-units:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
 	@status=0; \
 	for unit in $(or $(UNITS),$(SYNTH_UNITS)); do \
-	  mkdir -p $(BUILD_DIR)/synth/$$unit; \
+	  mkdir -p $(BUILD_DIR)/synth/$$unit; rm -f $(BUILD_DIR)/synth/$$unit/summary.txt; \
 	  $(call check,synth $$unit,$(BUILD_DIR)/synth/$$unit/synth.log,\
 	    $(call synth_command,$$unit,$(UNIT_LIST),syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$unit,$(SLOW_LIBS) $(MACRO_LIBS))); \
 	  test -f $(BUILD_DIR)/synth/$$unit/summary.txt && cat $(BUILD_DIR)/synth/$$unit/summary.txt; \
+	  $(call slack_check,slack $$unit,$(BUILD_DIR)/synth/$$unit/summary.txt); \
 	done; \
 	exit $$status
 
@@ -300,10 +309,11 @@ lkp-synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts folder"; exit 1; }
 	@status=0; \
 	for build in $(LKP_BUILDS); do \
-	  mkdir -p $(BUILD_DIR)/synth/$$build; \
+	  mkdir -p $(BUILD_DIR)/synth/$$build; rm -f $(BUILD_DIR)/synth/$$build/summary.txt; \
 	  $(call check,synth $$build,$(BUILD_DIR)/synth/$$build/synth.log,\
 	    $(call synth_command,$(LKP_TOP),rtl/$$build.f,syn/rp_tm.sdc,$(BUILD_DIR)/synth/$$build,$(SLOW_LIBS) $(MACRO_LIBS))); \
 	  test -f $(BUILD_DIR)/synth/$$build/summary.txt && cat $(BUILD_DIR)/synth/$$build/summary.txt; \
+	  $(call slack_check,slack $$build,$(BUILD_DIR)/synth/$$build/summary.txt); \
 	done; \
 	exit $$status
 
