@@ -311,8 +311,8 @@ claim and is evaluated ahead of the calendar in the first cycle after the
 window in which it is eligible. An evaluation on a claim leaves the calendar
 position where it is. A port holds at most 16 claims, one for each slot that a
 port within the limit of one evaluation every 4 cycles can own. Its claims
-lapse when it is found not eligible after its window. Where several ports hold
-claims, the lowest port number goes first.
+lapse when it is found not eligible after its window and when a calendar is
+loaded. Where several ports hold claims, the lowest port number goes first.
 
 Each slot therefore gives its port one evaluation per calendar round, whether
 the slots of a port are adjacent or spread, and the calendar needs no spacing
@@ -329,9 +329,12 @@ port to its MAC. Build B gives each port one slot.
 
 Software changes the calendar through the CAL_SLOT and CAL_LEN registers. A
 write is used by the search from the second cycle after the register block's
-load strobe, and the search position is kept. The claims for slots passed in
-the cycle of the strobe and in the next cycle are counted against the new
-calendar.
+load strobe, and the search position is kept. Every claim lapses at the load,
+because a claim stands for a slot of the old calendar. A claim held at the
+strobe can still be taken in the cycle of the strobe and in the next cycle,
+while the search still reads the old calendar. Slots passed in those two
+cycles give no claim, and no port holds a claim in the second and third cycles
+after the strobe.
 
 6.2 Queue eligibility
 ---------------------

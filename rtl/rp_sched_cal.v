@@ -322,6 +322,17 @@ module rp_sched_cal #(
     end
   end
 
+  // Every claim lapses at a calendar load. The clear is held in the two
+  // cycles after the strobe, where the passes of the old search are counted
+  // against the new slot masks.
+  reg  claim_clear_reg;
+  wire claim_clear_en = load_late_en | claim_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) claim_clear_reg <= 1'b0;
+    else if (claim_clear_en) claim_clear_reg <= load_late_en;
+  end
+
   // Claims are counted a cycle after the pass, while the port is still in
   // its window.
   generate
@@ -354,7 +365,7 @@ module rp_sched_cal #(
       wire [  CLAIM_W:0] total = {1'b0, claim_reg} + {1'b0, added};
       wire [CLAIM_W-1:0] kept = saturate(total);
       wire [CLAIM_W-1:0] spent = saturate(total - 1'b1);
-      wire               lapse = ~elig_reg[p] & ~port_busy[p];
+      wire               lapse = claim_clear_reg | (~elig_reg[p] & ~port_busy[p]);
       wire [CLAIM_W-1:0] claim_next = lapse ? {CLAIM_W{1'b0}} : claim_take[p] ? spent : kept;
       wire               held_next = ~lapse & (claim_take[p] ? |spent : |kept);
       wire               claim_en = claim_next != claim_reg;

@@ -24,7 +24,8 @@ module rp_sched_cal_chk #(
     input logic [       `RP_CAL_SLOTS-1:0] after_reg,
     input logic [       `RP_CAL_SLOTS-1:0] after_next,
     input logic                            cal_found,
-    input logic                            cal_take
+    input logic                            cal_take,
+    input logic [           NUM_PORTS-1:0] claim_held
 );
 
   localparam SLOTS = `RP_CAL_SLOTS;
@@ -167,6 +168,17 @@ module rp_sched_cal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cal_take |-> after_next == ref_after)
   else
     $error("rp_sched_cal: pointer mask %h, expected %h", $sampled(after_next), $sampled(ref_after));
+
+  // ==========================================================================
+  // Claims at a calendar load
+  // ==========================================================================
+  // The claims held at a load strobe and those of the old search's passes are
+  // dropped in the two cycles after it, so no port holds a claim in the
+  // second and third cycles after the strobe.
+  a_claims_lapse_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_cal_load |-> ##2 claim_held == '0 ##1 claim_held == '0)
+  else $error("rp_sched_cal: claims %h held after a calendar load", $sampled(claim_held));
 
 endmodule
 

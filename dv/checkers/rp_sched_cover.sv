@@ -25,7 +25,8 @@ module rp_sched_cover #(
     input logic [  `RP_CAL_SLOTS*$clog2(NUM_PORTS)-1:0] cfg_cal_port,
     input logic [                          `RP_CAL_W:0] cfg_cal_len,
     input logic                                         cfg_cal_load,
-    input logic [                        NUM_PORTS-1:0] cfg_apply
+    input logic [                        NUM_PORTS-1:0] cfg_apply,
+    input logic [                        NUM_PORTS-1:0] claim_held
 );
 
   // Shared width table, not every entry is used here
@@ -135,6 +136,10 @@ module rp_sched_cover #(
   cp_calendar_load_backlogged :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_cal_load && &backlogged)
     rp_cover_pkg::hit("cp_calendar_load_backlogged");
+
+  cp_calendar_load_claims :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_cal_load && claim_held != '0)
+    rp_cover_pkg::hit("cp_calendar_load_claims");
 
   // ==========================================================================
   // Status changes between a step and its pick
@@ -256,5 +261,6 @@ bind rp_sched rp_sched_cover #(
     .cfg_cal_port(cfg_cal_port),
     .cfg_cal_len (cfg_cal_len),
     .cfg_cal_load(cfg_cal_load),
-    .cfg_apply   (cfg_apply)
+    .cfg_apply   (cfg_apply),
+    .claim_held  (u_cal.claim_held)
 );
