@@ -726,25 +726,43 @@ wait of 16 cycles behind a multicast copy. The earliest last grant comes 8
 cycles after reset and the wait counts from the cycle after it, so the service
 proof runs to depth 30, where a wait of up to 20 cycles is visible.
 
-In general B is 12 + (G - 1) + (N - 1), where G is the largest distance
-between two slots of one port, over the ports that hold a slot, and N the
-number of ports. The reset calendars give 49 cycles for build A (G = 21) and
-18 for build B. The bound does not apply to a DRR queue whose port has a
-queue or group quantum below 9,216 bytes, since one pick can then wait for
-several replenishments (section 6.3). Nor does it apply to a port that no
-slot names, which is never evaluated (section 6.1).
+In general B is 12 + (G - 1) + C + (N - 1), where G is the largest distance
+between two slots of one port, over the ports that hold a slot, C the claims
+that other ports can hold (section 6.1) and N the number of ports. From the
+search position the port's next slot is at most G slots away, and every slot
+in between gives at most one evaluation, when the search stops there or later
+as a claim. The claims already held when the wait starts come on top. The
+search moves only in a cycle in which no port with a claim is eligible and out
+of its window, and a port that is not eligible after its window loses its
+claims, so only the ports of the last four evaluations before the search last
+moved can hold claims. C is therefore 16 times the smaller of 4 and N - 1,
+which is 64 for build A and 48 for build B. The reset calendars give 113 cycles
+for build A (G = 21) and 66 for build B.
+
+Every claim lapses at a calendar load, so a wait that starts with a new
+calendar has no claim ahead of it. A queue whose wait is counted from the
+first cycle in which the new calendar is in force, and whose other conditions
+below already held in the two cycles before, is served within
+12 + (G - 1) + (N - 1) cycles. For the 50-slot calendar of build A in which
+one port holds one slot, that is 78 cycles.
+
+The bound does not apply to a DRR queue whose port has a queue or group
+quantum below 9,216 bytes, since one pick can then wait for several
+replenishments (section 6.3). Nor does it apply to a port that no slot names,
+which is never evaluated (section 6.1).
 
 The concurrent form takes G from the calendar in force. It reads CAL_SLOT and
 CAL_LEN at each ``cfg_cal_load`` strobe, and counts no wait in the cycle of
 the strobe and the two cycles after it, because the search takes up the new
-calendar in that time. It counts a queue's wait only while the queue is
-unpaused, its port holds a slot and a credit, ``m_deq_ready`` is high, the
-block holds no multicast or multi-cell packet and, for a DRR queue, no other
-queue of its port has a packet waiting. A DRR queue is also left out from an
-APPLY of its port whose shadow values hold a queue or group quantum below
-9,216 bytes until the next reset, since the new quanta come into force at a
-round boundary that the ports do not show. A multicast or multi-cell packet
-that is flushed, or a copy that admission leaves out, never leaves on
+calendar in that time, and holds a wait that starts with the new calendar to
+the bound without C until the wait ends. It counts a queue's wait only while
+the queue is unpaused, its port holds a slot and a credit, ``m_deq_ready`` is
+high, the block holds no multicast or multi-cell packet and, for a DRR queue,
+no other queue of its port has a packet waiting. A DRR queue is also left out
+from an APPLY of its port whose shadow values hold a queue or group quantum
+below 9,216 bytes until the next reset, since the new quanta come into force
+at a round boundary that the ports do not show. A multicast or multi-cell
+packet that is flushed, or a copy that admission leaves out, never leaves on
 ``m_deq``, so after one the concurrent form stops counting until the next
 reset.
 

@@ -51,6 +51,9 @@ module rp_tm_prop_chk #(
   localparam REQ_DEPTH     = 64;
   localparam IDLE_PATH     = 9;
   localparam COPY_READ     = 3;
+  // Claims of at most four other ports, 16 each, can go ahead of the slot
+  localparam CLAIM_HOLDERS = (NUM_PORTS - 1 < 4) ? NUM_PORTS - 1 : 4;
+  localparam CLAIM_AHEAD   = CLAIM_HOLDERS * `RP_CAL_SLOTS / 4;
   // verilog_format: on
 
   // ==========================================================================
@@ -238,8 +241,8 @@ module rp_tm_prop_chk #(
   calendar_t calendar;
   reg [1:0] calendar_settle;
   reg [NUM_PORTS-1:0] quanta_small;
-  wire       [15:0] service_bound = 16'(IDLE_PATH + COPY_READ + (NUM_PORTS - 1)) +
-                                    16'(calendar.gap) - 16'd1;
+  wire [15:0] load_bound = 16'(IDLE_PATH + COPY_READ + (NUM_PORTS - 1)) + 16'(calendar.gap) - 16'd1;
+  wire [15:0] service_bound = load_bound + 16'(CLAIM_AHEAD);
 
   // Largest distance between two slots of one port, over the slotted ports
   function automatic calendar_t calendar_shape(input logic [`RP_CAL_SLOTS*PORT_W-1:0] ports,
@@ -354,7 +357,7 @@ module rp_tm_prop_chk #(
   // while it is the port's one backlogged queue, because the bound has no
   // term for other DRR queues' turns. A port that no slot names is never
   // evaluated, so its queues have no bound.
-  function automatic logic service_open(input int queue);
+  function automatic logic service_ready(input int queue);
     int   port = queue / QUEUES_PER_PORT;
     int   index = queue % QUEUES_PER_PORT;
     int   prio = 32'(cfg_prio_map[index*`RP_PRIO_W+:`RP_PRIO_W]);
@@ -363,9 +366,27 @@ module rp_tm_prop_chk #(
     if (other != index && waiting[port*QUEUES_PER_PORT+other] != 0) alone = 1'b0;
     return waiting[queue] != 0 && long_count == 0 && m_deq_ready && credits[port] != 0 &&
         !pause_rx[port*`RP_NUM_PRIO+prio] && !(deq_start && deq_queue == queue) &&
-        calendar_settle == 0 && !cfg_cal_load && calendar.slotted[port] &&
-        (index == NC_QUEUE || (alone && !quanta_small[port]));
+        calendar.slotted[port] && (index == NC_QUEUE || (alone && !quanta_small[port]));
   endfunction
+
+  function automatic logic service_open(input int queue);
+    return service_ready(queue) && calendar_settle == 0 && !cfg_cal_load;
+  endfunction
+
+  // A wait that was ready through the settle cycles of a load starts with
+  // no claim ahead of it, since every claim lapses at the load, so it keeps
+  // the bound without the claims term until it ends.
+  reg [NUM_QUEUES-1:0] from_load;
+
+  always @(posedge clk) begin
+    if (!rst_n || cfg_cal_load) from_load <= '1;
+    else
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        logic kept;
+        kept = (calendar_settle != 0) ? service_ready(queue) : service_open(queue);
+        from_load[queue] <= from_load[queue] && kept;
+      end
+  end
 
   reg service_late;
   reg [15:0] service_max;
@@ -382,12 +403,21 @@ module rp_tm_prop_chk #(
   always @* begin
     service_late = 1'b0;
     for (int queue = 0; queue < NUM_QUEUES; queue++)
-    if (service_wait[queue] > service_bound) service_late = 1'b1;
+    if (service_wait[queue] > (from_load[queue] ? load_bound : service_bound)) service_late = 1'b1;
   end
 
   a_service_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !service_late)
-  else $error("a backlogged queue waited more than %0d cycles", $sampled(service_bound));
+  else
+    $error(
+        "a backlogged queue waited more than %0d cycles (%0d from a load)",
+        $sampled(
+            service_bound
+        ),
+        $sampled(
+            load_bound
+        )
+    );
 
 endmodule
 
