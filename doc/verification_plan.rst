@@ -241,6 +241,7 @@ The remaining points of ``dv/cover_points.txt`` name the channel cases below.
    cp_stall_watchdog_off         Paused, backlogged lossless queue with WD_CTRL at 0          top_pfc_wd_rules
    cp_quantum_apply_idle         ``cfg_apply`` for a port with no backlog                     top_quantum_rewrite
    cp_calendar_load_backlogged   ``cfg_cal_load`` while every port is backlogged              top_calendar_rewrite
+   cp_calendar_load_claims       ``cfg_cal_load`` while a port holds a claim                  top_calendar_claims_load
    cp_nc_preempt                 Network-control pick while a DRR queue of its port is        top_nc_preempt
                                  backlogged
    cp_flush_copy_head            Flush of a list headed by a copy                             top_mc_flush_shared
@@ -434,6 +435,47 @@ whatever happens to its claims, so a lost claim changes no share there. The
 test checks that each port takes 0.25 of the packet starts within 0.01 and
 that no port runs empty. The claims of five adjacent slots are checked in build
 A only.
+
+3.3 Calendar Claims and the Service Bound
+-----------------------------------------
+
+Every claim lapses when a calendar is loaded, and the slots that the old
+search passes in the cycle of the strobe and in the next cycle give no claim
+(section 6.1 of the Rockport-TM Specification). rp_sched_cal_chk asserts that
+no port holds a claim in the second and third cycles after each
+``cfg_cal_load`` strobe, so every later claim comes from the new calendar.
+Section 12.5 of the specification bounds a wait by
+12 + (G - 1) + C + (N - 1), where C covers the claims of other ports, and a
+wait that starts with a new calendar by the same sum without C. The tests
+below check both forms with their own wait counts, beside the concurrent form
+in rp_tm_prop_chk.
+
+.. table:: Calendar claim tests
+
+   ===============================  =====  =================================================================
+   Test                             Build  Checks
+   ===============================  =====  =================================================================
+   top_calendar_claims_load         A      Long runs of adjacent slots give ports 0, 9 and 13 many claims
+                                           while a queue of port 1, which that calendar leaves without a
+                                           slot, is backlogged. Then a 50-slot calendar that gives port 1
+                                           one slot is loaded, several times in turn. The wait of that
+                                           queue from each load must stay within 78 cycles, the bound
+                                           without C
+   top_calendar_claims_rewrite, _2  A      Calendars built from runs of 1 to 6 adjacent slots of one port
+                                           are loaded every 20 to 400 cycles under single-cell unicast
+                                           traffic on every port, with short pauses of single priorities
+                                           and MACs that hold back credits for a while. Every wait must
+                                           stay within the bound of the calendar in force, without C for
+                                           a wait from a load
+   top_b_calendar_claims_rewrite    B      As top_calendar_claims_rewrite, with the four ports of build B
+   top_calendar_claims_static       A      Calendars with runs of up to 17 adjacent slots of two to four
+                                           ports, each held for about 24 rounds, with one-slot ports
+                                           watched. Bursts to the watched queues start their waits at many
+                                           calendar positions, while pauses and credit stalls of the
+                                           claim-holding ports change their claims between rounds. Every
+                                           wait must stay within the bound with C
+   top_b_calendar_claims_static     B      As top_calendar_claims_static, with the four ports of build B
+   ===============================  =====  =================================================================
 
 4 Results
 =========

@@ -1348,6 +1348,8 @@ module tb;
 `ifndef RP_TB_GATES
   `include "tb_plan_tests.svh"
   `include "tb_cov_tests.svh"
+  `include "tb_claim_tests.svh"
+  `include "tb_claim_static_tests.svh"
 `endif
 
   // ==========================================================================
@@ -1412,6 +1414,8 @@ module tb;
 `ifndef RP_TB_GATES
         if (!found) plan_tests(test_name, found);
         if (!found) cov_tests(test_name, found);
+        if (!found) claim_tests(test_name, found);
+        if (!found) claim_static_tests(test_name, found);
 `endif
         if (!found) tb_error($sformatf("unknown test %s", test_name));
       end
