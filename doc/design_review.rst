@@ -79,7 +79,9 @@ register decode for the clock, moved the per-queue counters into register
 files, and built the copy unit and its pool. Later changes held network
 control through the walk of its head, widened the calendar claims, shortened
 the counter drain and timed the reset input. Each was worked through with the
-cases below before it was taken.
+cases below before it was taken. Rows 24 to 26 are cases of failing runs
+instead: they made claims lapse at a calendar load, gave the service bound a
+term for claims, and shortened the queue manager's prefetch round robin.
 
 .. table:: Later change cases
 
@@ -159,6 +161,17 @@ cases below before it was taken.
    23   The reset input is a false path in synthesis, so a release that     Medium    The reset input is timed with the data inputs'        make synth, make pnr
         reaches some flops a cycle late would let a port accept a transfer            budget in synthesis, and in layout from global
         while the logic behind it is still in reset                                   placement on
+   24   Claims held at a calendar load go ahead of the new calendar,        Medium    Every claim lapses at a load (specification section   top_calendar_claims_load,
+        whose bound counts only its own slots: ports 0, 9 and 13 carry                6.1), so a wait that starts with the new calendar     top_calendar_claims_rewrite,
+        13 to 14 claims each into a 50-slot calendar and a queue of the               keeps the bound without claims                        rp_sched_cal_chk
+        one-slot port 1 waits 79 cycles against 78
+   25   Under one calendar too, claims held when a wait starts go ahead     Medium    The bound takes a term of 16 claims for each of at    top_calendar_claims_static,
+        of the slot: ports 0, 1 and 2 with runs of adjacent slots take                most four ports that can hold claims (specification   top_b_calendar_claims_static
+        three of every four evaluations and a one-slot port waits 80                  section 12.5)
+        cycles against 68
+   26   The queue manager's prefetch round robin is too deep for 2.6 ns     Medium    A two-or-more flag per queue, one prefix over the     make synth
+        once the reset is timed: build B at -174.4 ps from a packet                   doubled request vector, and the fire strobe and the
+        count through the request prefix of 64 queues                                 pick selecting last
    ===  ==================================================================  ========  ====================================================  ==============================
 
 4 Coverage Notes

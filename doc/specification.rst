@@ -740,11 +740,11 @@ which is 64 for build A and 48 for build B. The reset calendars give 113 cycles
 for build A (G = 21) and 66 for build B.
 
 Every claim lapses at a calendar load, so a wait that starts with a new
-calendar has no claim ahead of it. A queue whose wait is counted from the
-first cycle in which the new calendar is in force, and whose other conditions
-below already held in the two cycles before, is served within
-12 + (G - 1) + (N - 1) cycles. For the 50-slot calendar of build A in which
-one port holds one slot, that is 78 cycles.
+calendar has no claim ahead of it. A queue whose conditions below hold in
+every cycle from the one after the load strobe until its packet starts is
+served within 12 + (G - 1) + (N - 1) cycles, counted from the first cycle in
+which the new calendar is in force. For the 50-slot calendar of build A in
+which one port holds one slot, that is 78 cycles.
 
 The bound does not apply to a DRR queue whose port has a queue or group
 quantum below 9,216 bytes, since one pick can then wait for several
