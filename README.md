@@ -42,10 +42,12 @@ admission path was shortened, the layout runs time their minimum port delays
 from a launching flop and lay out the register files, and the testbench
 compares every multicast packet's appends with the model. A network-control
 queue whose head packet is being walked now holds its port from DRR picks, a
-port keeps a claim for every calendar slot passed in its window, the register
-block's counter drain starts from flops, and the reset input is timed like the
-data inputs in synthesis and layout. The figures below are those of the current RTL
-unless a row says otherwise.
+port keeps a claim for every calendar slot passed in its window until the next
+calendar load, the register block's counter drain starts from flops, and the
+reset input is timed like the data inputs in synthesis and layout. The queue
+manager's prefetch round robin starts from a per-queue flag and forms its pick
+with one prefix, and the service bound has a term for calendar claims. The
+figures below are those of the current RTL unless a row says otherwise.
 
 ## Features
 
@@ -63,7 +65,7 @@ unless a row says otherwise.
   priority for network control, held while its head packet is walked, and
   shadowed quanta. The calendar is searched from a registered eligibility
   summary, and a slot passed while its port waits out its pick window is kept
-  as a claim, up to 16 claims a port.
+  as a claim, up to 16 claims a port, until the next calendar load.
 - PFC with two lossless priorities per port, XOFF/XON hysteresis, headroom and
   a pause-storm watchdog that flushes a stormed queue and restores it.
 - APB4 registers with per-queue drop, mark, storm and restore counters held in
@@ -147,6 +149,8 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Calendar with five adjacent slots of one port in 24 | 5 / 24 = 0.2083 of the picks | 0.2082 of 4,000 picks (A); 0.2500 for each port of build B, whose only such calendar puts every port at its limit | `make test` (top_calendar_adjacent5) |
 | Resets of one cycle in mid-traffic | every check holds, packets after each reset as the model predicts | 8 resets per run, 2,290 (A) and 1,164 (B) packets admitted, every assertion and model check holding, under Verilator | `make test` (top_reset_one_cycle, top_b_reset_one_cycle) |
 | Port without a calendar slot, and a quantum of 256 bytes behind a 4,096-byte packet | legal input passes every assertion | the slotless port sent no cell while 38 (A) and 193 (B) of its packets waited, and all left once the calendar was restored; the single cell left 85 (A) and 63 (B) cycles after the long packet; no assertion fired | `make test` (top_calendar_slotless, top_small_quanta_wait and their build B forms) |
+| Calendar loads while ports hold claims | every wait within the bound of section 12.5 for the calendar in force, a wait from a load within the bound without claims (78 cycles for the probe) | probe waits from each of 16 loads 34 to 48 cycles against 78; in the random loads the longest wait 65 cycles against 154 and the longest from a load 58 against 88 (A), 11 against 84 and 9 against 47 (B) | `make test` (top_calendar_claims_load, top_calendar_claims_rewrite, top_calendar_claims_rewrite_2, top_b_calendar_claims_rewrite) |
+| One calendar held for many rounds, with runs of up to 17 adjacent slots | every wait within the bound of section 12.5 | largest wait 82 cycles against 156 (four claim holders), 70 against 132 (runs of 4) and 52 against 156 (runs of 17) in build A; 12 cycles in every build B calendar | `make test` (top_calendar_claims_static, top_b_calendar_claims_static) |
 | One backlogged queue, 64-byte packets | one packet per 5 cycles (5.16 for build B) | one per 4.000 cycles (A and B) | `make test` (top_single_queue, top_b_single_queue) |
 | DRR fairness, unequal quanta, mixed sizes | within one quantum plus 9,216 bytes | every queue at least 4,929 bytes inside its bound | `make test` (top_fairness) |
 | Repeated short pauses | within one quantum plus 9,216 bytes | worst window 5,250 bytes from half share | `make test` (top_short_pauses) |
@@ -165,17 +169,17 @@ names the test (in `dv/tests.txt`) or the target that measured it.
 | Credit overflow against a read and a clearing write | as in the interface document, section 8.4 | a clearing write kept the flag exactly when the read missed the overflow, pulses from 12 cycles before to 3 after the access (A and B) | `make test` (top_credit_meet, top_b_credit_meet, top_b_credit_overflow) |
 | Storms at small watchdog settings | inside the window of the interface document, section 8.6 | 15 storms per build, all inside the window and the scan-visit bounds | `make test` (top_storm_small, top_b_storm_small) |
 | Release behind a charge of its own group, another group committing next | reached, counts exact | 6,244 packets admitted and all left, 1,217 hits of cp_release_behind_charge, group counts checked by rp_admit_grp_chk | `make test` (top_admit_release_behind) |
-| Whole test list | every test passes | 120 of 121 pass on the current RTL, 69 in the simulator and the 52 of the `verilator:` lines under Verilator; top_b_full_rate_jumbo fails as listed in `dv/known_issues.txt` | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
-| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,562 of 1,562), branches 99.9% (1,224 of 1,225), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| Test-plan cover points | every point hit | 88 of 88 hit | `make coverage` |
-| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the current RTL; the safety proof took 1,812 s beside the other CI legs | `make formal` |
-| Mutants | every row killed or proved equivalent | 31 rows: 27 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The lines of the four proofs are unchanged since `dv/mutants/prove_equiv.py` last passed them | `make mutants` |
-| Clock, full build A, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack +117.2 ps, from a queue's packet count through the prefetch round robin to `u_qmgr.u_prefetch.pf_mask_reg` inside the queue manager; worst path from `rst_n` +279.6 ps; 424,360 cells, 66,922 flops | `make synth` |
-| Clock, full build B, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack -174.4 ps (missed, see the known issues), from `u_qmgr.g_queue[0].u_queue.pkt_count_reg` through the prefetch round robin to `u_qmgr.u_prefetch.pf_hold_dec_reg` and `pf_mask_reg`; worst path from `rst_n` +497.8 ps; 167,622 cells, 27,811 flops | `make synth` |
+| Whole test list | every test passes | 126 of 127 pass on the current RTL, 69 in the simulator and the 58 of the `verilator:` lines under Verilator; top_b_full_rate_jumbo fails as listed in `dv/known_issues.txt` | `.ci/run` (`make test SKIP_RERUNS=1`, `make coverage`) |
+| Line and branch coverage of the traffic manager's RTL, builds A and B | at least 90% each | lines 100.0% (1,561 of 1,561), branches 99.9% (1,226 of 1,227), 5 exclusions with reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| Test-plan cover points | every point hit | 89 of 89 hit | `make coverage` |
+| Formal proofs, formal build | each property proved, a bounded proof past a packet's longest trip | cells conserved, no packet lost or duplicated and FIFO order proved to depth 24 (single-cell requests; longest trip proved at 22 cycles), service within 18 cycles to depth 30, no XOFF from a drop-mode queue by k-induction, all on the current RTL; the safety proof took 1,386 s beside the other CI legs | `make formal` |
+| Mutants | every row killed or proved equivalent | 32 rows: 28 killed, 4 proved equivalent (M013, M022, M026, M030), on the current RTL. The lines of the four proofs are unchanged since `dv/mutants/prove_equiv.py` last passed them | `make mutants` |
+| Clock, full build A, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack +59.9 ps, inside admission from `u_admit.pre_sel_reg` to `u_admit.dec_admit_reg`; the queue manager's worst path +81.3 ps; worst path from `rst_n` +466.6 ps; 426,037 cells, 67,228 flops | `make synth` |
+| Clock, full build B, slow corner | 2.6 ns, no negative slack, reset release included | worst setup slack +205.4 ps, from the buffer manager's walker through the link RAM's ready to a queue's `pf_discard_reg`; worst path from `rst_n` +558.4 ps; 170,586 cells, 27,943 flops | `make synth` |
 | Build A netlist, smoke test | passes | passes, 10 packets and 82 cells checked against the model, on the netlist of the current RTL | `make gls` (gls_smoke) |
 | Build A netlist from an unknown start, control outputs after reset | every bit known | 0 unknown of 365,274 control-output bits over 2,000 idle cycles and one register read, on the netlist of the current RTL | `make gls` (gls_reset_x) |
-| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +576.3 ps, rp_sched at the slow corner; worst hold +18.7 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net) | `make pnr` |
-| Routed netlists against their RTL | proved, with every x of the reference free | seven of seven proved, the rp_csr run with its register files compared at their pins, in 125 s or less each | `make equiv` |
+| Layout at 2.6 ns, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | seven of seven runs pass, the register block's with its four register files (worst setup +626.0 ps, rp_sched at the slow corner; worst hold +18.7 ps, rp_mcast at the fast corner; no DRC violation, no unrouted net) | `make pnr` |
+| Routed netlists against their RTL | proved, with every x of the reference free | seven of seven proved, the rp_csr run with its register files compared at their pins, in 57 s or less each | `make equiv` |
 
 Synthesis of each unit alone, with 500 ps input and output delays on every
 port, `rst_n` included, and build A parameters, gave the worst setup slacks
@@ -187,9 +191,9 @@ figures that count for the clock.
 |---|---|---|---|---|
 | rp_admit | +321.1 | +1277.4 | 98,215 | 12,349 |
 | rp_bufmgr | +209.9 | +1471.4 | 13,948 | 2,693 |
-| rp_qmgr | +245.0 | +601.5 | 122,483 | 19,495 |
+| rp_qmgr | +257.0 | +650.3 | 121,497 | 19,800 |
 | rp_deq | +498.0 | +1419.8 | 21,039 | 5,069 |
-| rp_sched | +305.1 | +1126.4 | 48,416 | 9,744 |
+| rp_sched | +378.7 | +1000.0 | 48,447 | 9,745 |
 | rp_pfcwd | +406.2 | +1504.2 | 14,194 | 3,259 |
 | rp_csr | +264.3 | +727.1 | 66,972 | 13,476 |
 | rp_mcast | +534.0 | +1716.1 | 5,709 | 1,102 |
@@ -206,12 +210,12 @@ the rp_sched run 35,267 hold buffers.
 
 | Run | Cells | Setup WNS slow / fast (ps) | Worst hold slow / fast (ps) | Routed nets |
 |---|---|---|---|---|
-| build_formal | 55,182 / 59,504 | +723.2 / +1267.7 | +56.3 / +28.8 | 58,287 |
+| build_formal | 55,743 / 59,795 | +826.9 / +1320.8 | +52.5 / +28.4 | 58,575 |
 | rp_mcast (8 macros) | 5,709 / 17,293 | +1000.0 / +1305.6 | +50.0 / +18.7 | 8,007 |
 | rp_bufmgr (20 macros) | 13,948 / 49,312 | +704.5 / +1289.2 | +47.2 / +24.5 | 26,510 |
 | rp_pfcwd | 14,194 / 16,758 | +863.8 / +1359.7 | +75.7 / +34.5 | 16,578 |
 | rp_deq | 21,039 / 23,236 | +878.3 / +1550.7 | +50.5 / +32.0 | 22,361 |
-| rp_sched | 48,416 / 62,632 | +576.3 / +1253.5 | +51.0 / +33.4 | 66,821 |
+| rp_sched | 48,447 / 63,117 | +626.0 / +1223.0 | +49.1 / +28.9 | 67,305 |
 | rp_csr (4 register files) | 66,972 / 88,973 | +1022.3 / +1590.2 | +68.1 / +35.8 | 84,440 |
 
 ## Tests in each leg
@@ -223,9 +227,9 @@ five unit ones. Its tests are chosen so that every cover point of
 
 | Leg | Target | Tests |
 |---|---|---|
-| Simulator | `make test` | all 121 lines of `dv/tests.txt`; in CI (`SKIP_RERUNS=1`) the 69 that are not on `verilator:` lines |
-| Verilator with coverage | `make coverage` (CI) | the 52 tests on the `verilator:` lines of `dv/tests.txt`: 33 of build A, 13 of build B and 6 unit tests |
-| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 121 |
+| Simulator | `make test` | all 127 lines of `dv/tests.txt`; in CI (`SKIP_RERUNS=1`) the 69 that are not on `verilator:` lines |
+| Verilator with coverage | `make coverage` (CI) | the 58 tests on the `verilator:` lines of `dv/tests.txt`: 37 of build A, 15 of build B and 6 unit tests |
+| Verilator, whole list | `make test-verilator` (outside CI, for its run time) | all 127 |
 | Lookup, simulator | `make test`, `make lkp-test` | all 33 lines of `dv/lkp/tests.txt`; in CI the 5 that are not on `verilator:` lines |
 | Lookup, Verilator with coverage | `make coverage`, `make lkp-coverage` (CI) | the 28 tests on the `verilator:` lines of `dv/lkp/tests.txt` |
 
@@ -241,7 +245,10 @@ the write buffer shared by the link and copy link RAMs (`rtl/rp_wbuf.v`), and
 M021's line became the decision read of the group counters, which now also
 serves the charge. The prefetch request of the queue manager is now always
 presented from its register, so M009 moved from the request valid formed
-beside the register to the line that loads the register's valid. Mutants
+beside the register to the line that loads the register's valid, and M020
+and M023 take the rewritten lines of the prefetch pick and the append outcome
+that hold the same operators. M063 is not drawn: it was written for the line that
+makes claims lapse at a calendar load, which no draw covers. Mutants
 proved equivalent (M013, M022, M026, M030) carry a proof in
 `dv/mutants/equiv/`, run by `dv/mutants/prove_equiv.py` outside CI.
 
@@ -265,19 +272,19 @@ reported, but do not fail `make test`.
 
 | Item | Reason |
 |---|---|
-| Build B cell rate with jumbo frames | With 9,216-byte frames on every port and unlimited MACs, build B grants 0.9940 cells per cycle but dequeues only 0.9468 (`make test`, top_b_full_rate_jumbo, listed in `dv/known_issues.txt`), because each context of a port requests the link read of its next cell one cycle after the answer that names it, so a port walks a packet at one cell every 4 cycles and four ports cannot reach one cell per cycle. Build A, with 18 ports, dequeues 0.9989. A read-ahead that requested the next read a cycle before the answer and took the answer itself as the address reached 0.9988 on both builds and passed the simulator tests, but under Verilator top_cov_restore_hold then sent never-written cell pointers and a single-cell packet with `last` low, so it was taken out. Its fault was not found. |
-| Full build B clock | Synthesis of build B misses 2.6 ns by 174.4 ps (`make synth`) on the queue manager's prefetch round robin, from a queue's packet count through the request prefix of 64 queues to the round-robin mask and the held read. The same path is the worst of build A, at +117.2 ps. Two changes to the clock were made in one round, both in the register block's counter drain, which held the worst paths of the earlier runs: the wrote stage no longer takes the APB clear in its enable, and the drain head is a one-hot register per queue. Runs of nearby RTL in the same round put build B between +107.0 ps and -174.4 ps, so the miss is listed after those two changes with its figure on the final RTL. The prefetch round robin was not changed; registering the packet count's two-or-more flag per queue would take the count compare off this path. Synthesis estimates wires by fan-out and leaves nets of high fan-out to layout, and every layout run of `make pnr`, the formal build whole included, has at least +576.3 ps of setup slack at the slow corner. |
-| Full-build margin | Full build A meets 2.6 ns with +117.2 ps (`make synth`), on the prefetch round robin of the queue manager. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
-| Units alone below the aim | With `rst_n` timed like the data inputs, two units alone come out below the 260 ps aimed at (`make synth-units`): rp_bufmgr +209.9 ps, from the descriptor pipeline into the release walker, and rp_qmgr +245.0 ps, from the drop-mode input into a queue's head. Their RTL is unchanged since they gave +413.2 ps and +313.0 ps with the reset as a false path. |
+| Build B cell rate with jumbo frames | With 9,216-byte frames on every port and unlimited MACs, build B grants 0.9940 cells per cycle but dequeues only 0.9468 (`make test`, top_b_full_rate_jumbo, listed in `dv/known_issues.txt`), because each context of a port requests the link read of its next cell one cycle after the answer that names it, so a port walks a packet at one cell every 4 cycles and four ports cannot reach one cell per cycle. Build A, with 18 ports, dequeues 0.9989. |
+| Full-build margin | Full build A meets 2.6 ns with +59.9 ps (`make synth`), in admission, and its worst queue manager path has +81.3 ps. Synthesis results move by 100 to 300 ps between runs of nearby RTL, so each figure is a single run. |
+| Units alone below the aim | With `rst_n` timed like the data inputs, two units alone come out below the 260 ps aimed at (`make synth-units`): rp_bufmgr +209.9 ps, from the descriptor pipeline into the release walker, and rp_qmgr +257.0 ps, from the prefetch round robin's port flags to the held read address. |
 | Reset release in the full builds | `make synth`, `make synth-units` and `make lkp-synth` time `rst_n` with a 500 ps input budget through the buffer trees that synthesis builds, and the layout runs time it from global placement on. The full builds are not laid out, so their reset trees are timed only with the synthesis estimate. |
 | Channels between units without a flop | The unit ports of `rtl/rp_tm.v` were traced one by one. Three requests still pass logic of their source unit after an input from another unit. The tail and copy link writes of rp_qmgr are formed from the append of rp_mcast through the queue's tail lookup, the pick of rp_sched is qualified in its own cycle by the status of rp_qmgr, rp_deq and rp_pfcwd, and the cell free of rp_deq follows the `m_deq` handshake. A registered link write needs its word forwarded to every read that can meet it and the head held until it is written, and a registered pick or cell free moves the status reads of section 6.3 of the interface document, or its release and grant rule of section 5, by one cycle, so none of the three was changed. Every other request and status between units leaves a flop or a FIFO, at most through a gate that splits or decodes registered values. The readies depend on their valid as section 4 of the interface document allows. |
 | Layout scope | rp_admit and rp_qmgr are laid out only in the formal build. The register files are laid out only in the rp_csr run, where the macro placer's mirrored placements are turned back to R0 by a hook (`syn/pnr/macro_orient.tcl`), because mirrored macros left 438 router DRC violations at their pins. The hook snaps the turned macro to the track grid, since a run that kept its exact place left 418 macro pins without an access point. |
 | Port hold basis | The minimum port delays of a layout run count from one flop's clock pin, so the skew between that leaf and the flops of the neighbouring units is not modelled. The maximum delays still count from the ideal edge, so an input path of a run gains the tree's insertion delay and an output path loses it. |
 | Gate-level tests | Only the smoke test and the reset test run on the netlist, because the other top-level tests read nets inside the block. The reset test checks control outputs, not data outputs. |
 | Formal environment | Requests are one cell only, so multi-cell packets and the link words between their cells are checked in simulation only. APB stays quiet. The safety proof is bounded at depth 24 and only the drop-mode property closes by induction. At 32 cells the free list cannot run empty within depth 24, so the hand-over of a released cell to an allocation in the same cycle was first met by the simulation form of the cell check, whose grant rule was then corrected in both forms. |
-| Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form takes its bound from the calendar in force, leaves out ports without a slot and DRR queues from an APPLY of quanta below 9,216 bytes until the next reset, and stops counting after the first multicast or flushed multi-cell packet. Its bounds (49 cycles for the reset calendar of build A, 18 for build B) are derived, not proved. |
+| Service bound | The proved bound of 18 cycles assumes no request to the port's network-control queue and has no term for the turns of other DRR queues. The simulation form takes its bound from the calendar in force, leaves out ports without a slot and DRR queues from an APPLY of quanta below 9,216 bytes until the next reset, and stops counting after the first multicast or flushed multi-cell packet. Its bounds (113 cycles for the reset calendar of build A and 66 for build B, and without the claims term for a wait that starts with a new calendar) are derived, not proved. The claims term is 64 cycles for build A, while the largest wait seen past the bound without it was 91 against 68 (a reduced form of top_calendar_claims_static), so the bound is loose for such calendars. |
 | Network-control hold while paused | A network-control queue holds its port's DRR picks while it is in flight and neither paused nor in drop mode. If it is paused when its port's step runs and the pause ends two cycles later, one DRR pick can still go through. The scheduler checker allows the same slip for a network-control queue that becomes eligible late. |
-| Calendar shares near the limit | Where several ports are at or near one evaluation in 4 cycles, their claims meet and the lowest port goes first, so such a port gets a little less than k / L (a port with 12 of 49 slots got 0.2296 against 0.2449 in a run of the calendar alone, with an unbounded claim count as well). The claim count saturates at 16, and no run checked that the saturation never changes a share against an unbounded count. top_b_calendar_adjacent5 cannot show a lost claim, because the only build B calendar with five adjacent slots that keeps every port within its limit puts every port at the limit. The lost claim is tested in build A only. |
+| Calendar shares near the limit | Where several ports are at or near one evaluation in 4 cycles, their claims meet and the lowest port goes first, so such a port gets a little less than k / L (a port with 12 of 49 slots got 0.2296 against 0.2449 in a run of the calendar alone, with an unbounded claim count as well). The claim count saturates at 16, and no run checked that the saturation never changes a share against an unbounded count. top_b_calendar_adjacent5 cannot show a lost claim, because the only build B calendar with five adjacent slots that keeps every port within its limit puts every port at the limit. The lost claim is tested in build A only. Every claim lapses at a calendar load, and each CAL_SLOT write is a load, so a port with adjacent slots can lose evaluations while software rewrites the calendar slot by slot. |
+| Claim tests' reach | Without the claim lapse, top_calendar_claims_load waits 79 to 81 cycles against its bound of 78 in 8 of 16 rounds, so a small timing change in the scheduler could hide that fault from it. `a_claims_lapse_at_load` in rp_sched_cal_chk checks the lapse itself in every test. The build B claim tests saw no wait past the bound without claims (12 cycles at most), so they cannot show claims delaying a wait. No run reached the four claim holders of 16 claims each that the bound allows for. |
 | Admission comparison | Under release meetings most decisions lie between the reference model's bounds, so top_admit_meet checks them, and LOSSLESS_DROPS, only within those bounds. Only its quiet probes are exact. |
 | Watchdog visit | top_wd_visit_pick opens the pause gap 1 to 16 cycles before the watched queue's visit, so picks land in the write cycle of a visit that read the queue as watched (cp_pick_in_visit_write). rp_pfcwd_chk asserts the outcome in every test. The watchdog's path from the time base through the storm compare to the queue flops is its thinnest in the full build. |
 | Counter forwarding branches | unit_csr_small counts every counter of one queue in every cycle with no other queue pending, then past 0xFFFFFFFF. This reaches the drain's forwards from the wrote stage and the saturation of a drain (cp_counter_drain_forward, cp_counter_drain_saturated). The forwards need a counter of 16 queues or fewer, because with more segments the drain head takes at least three cycles to come back to a queue, so the counters of builds A and B never forward. The two forwards from the write stage cannot be reached, because the head always moves past the queue it has just drained, and are excluded with that reason. |
@@ -289,11 +296,11 @@ reported, but do not fail `make test`.
 | Descriptor write buffer | rp_bufmgr_desc keeps a write buffer of its own with a write-back path, which repeats part of the logic of rp_wbuf. |
 | Checker hold checks | The hold checks of the m_pkt channel cover id, last and dest only, and those of s_dsc cover id only. |
 | Copy bank conflict | While one copy bank has no free entry, a waiting packet, unicast included, can delay a copy read by one turn. |
-| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It lists each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification. The testbench checks the appends of every packet against the model's list, by queue and order, so a copy that the block appends later than that estimate takes its real append cycle. The block appended later for most copies (2,331 of 2,644 in top_mc_subsets), by at most 2 cycles on top_mc_random seed 1, because the estimate starts from the last grant and leaves out the way to the copy unit. The earlier probe that saw the model list a copy (port 11, queue 0, near cycle 19,791) that the block did not append was not reproduced on that seed in the simulator or under Verilator, nor on any multicast test or extra seed. In every run the block appended exactly the entries that the model listed. It left out only copies that the model had left undecided between its admission bounds, and those are settled as drops. No block fault was found. Either model effect shows up in a probe that compares the model's queues with the block's at one cycle. |
+| Reference model | The model times walker releases at one cell every 8 cycles after a fixed delay of 32, the specification's slowest rate. It lists each copy one cycle behind the copies ahead of it, and two cycles while half the copy pool or more may be in use, for the bank turns of the specification. The testbench checks the appends of every packet against the model's list, by queue and order, so a copy that the block appends later than that estimate takes its real append cycle. The block appends most copies later than the estimate (2,331 of 2,644 in top_mc_subsets), by at most 2 cycles on top_mc_random seed 1, because the estimate starts from the last grant and leaves out the way to the copy unit. Copies that the model leaves undecided between its admission bounds are settled as drops. |
 | Watchdog checker | rp_pfcwd_chk's bound on an early storm is tight only when the detection time is large against two scan periods. top_storm_small and top_b_storm_small check the tighter scan-visit bounds at small settings from the top level. |
 | Verilator form of top_random_init | vl_top_random_init has no Verilator form, because Verilator sets a random start state for the whole model, testbench included. It is listed in `dv/known_issues.txt` and runs only in `make test-verilator`. |
 | Verilator assertion control | In the Verilator run of top_counter_saturation no cover point counted after an `$assertoff` of one named assertion, so no test uses `$assertoff`. |
-| CI run time | A clean-clone `.ci/run` with an empty HOME on 8 cores gave 240 passed, 0 failed in 35.1 minutes with 221.8 processor-minutes (user plus system, measured with `time`). The formal safety proof alone took 1,812 s on one core beside the other legs, so it sets the run's length, and its limit per task is an hour. A 2-core machine would need about 111 minutes from the processor time, near the 120-minute limit; it was not measured there. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
+| CI run time | A clean-clone `.ci/run` with an empty HOME on 8 cores gave 247 passed, 0 failed in 33.3 minutes with 225.7 processor-minutes (user plus system, measured with `time`). The formal safety proof alone took 1,386 s on one core beside the other legs, so it sets the run's length, and its limit per task is an hour. A 2-core machine would need about 113 minutes from the processor time, near the 120-minute limit; it was not measured there. If `.ci/run` is interrupted, the formal proofs started in the background are not stopped. |
 
 # Route and ACL Lookup Block
 
